@@ -1,0 +1,422 @@
+==============================
+Nekkar-MIMO Architecture
+==============================
+
+1. Design
+=========
+
+Nekkar-MIMO is one node of a tree of identical chips. A chip owns
+``NKR_ANTENNAS`` antennas (default 64) and detects or precodes up to
+``NKR_LAYERS`` layers (default 16) over up to ``NKR_PRBS`` resource blocks
+(default 273). The chip at the root of the tree inverts the summed Gram matrix
+and returns the inverse to every chip, so each chip forms the weight columns of
+its own antennas and only partial sums travel up the tree. This partitioning
+follows *Scalable Massive MIMO: Distributed Processing* (thesis, chapter on the
+tree architecture). A single chip is a root with no children.
+
+The uplink data flow is shown below. Units are named without the ``nkr_``
+prefix.
+
+.. code-block:: text
+
+    UL AXI-S in -> ing -+-> che -> wst (estimates, later weights in place)
+                        |           |  ^            |
+                        |         gram |            | weight loads
+                        |           |  | wgen       v
+                        | children -> gram merge -> inv (root) -> wgen -> mac
+                        |                                                 |
+                        +-- data REs (input FIFO) --------------------> mac
+                                                                          |
+                                         children -> post <---------------+
+                                                      |
+                                        UL AXI-S out (root), parent (non-root)
+
+Two clocks are used. The core clock ``clk`` runs at 491.52 MHz (2.035 ns) and
+clocks every datapath, both AXI4-Stream directions and the three tree ports.
+The APB clock ``pclk`` is asynchronous to it. Each domain has its own
+active-low asynchronous reset, released through ``nkr_reset_sync``.
+
+2. Frame and pilot structure
+============================
+
+The carrier has 273 PRBs (3,276 subcarriers) at 30 kHz, 20 slots a 10 ms frame
+and 14 symbols a slot. One RE (``NKR_ANTENNAS/16`` beats) enters at most every
+four cycles. A symbol delivers its active REs as one burst of at most 13,104
+cycles, in increasing subcarrier order, and the input is idle for the rest of
+the 17,536-cycle symbol period.
+
+The active PRB range is cut into bundles of P PRBs (1, 2 or 4) from its first
+PRB. A remainder shorter than P joins the last bundle, so 273 PRBs with P = 2
+give 136 bundles and the last holds 3 PRBs. The bundle count is
+``nb = max(1, floor(count / P))`` and must not exceed ``NKR_BUNDLES``.
+
+Inside a bundle the subcarriers are cut into cover blocks of L = 2 or 4
+consecutive subcarriers, counted from the bundle's first subcarrier. Block j
+serves port group ``g = j mod G`` with ``G = ceil(K / L)``. Layer ``l = g*L + c``
+sends ``p(k) * w_c(i)`` on the i-th subcarrier of the block, where
+``w_c(i) = (-1)^popcount(c & i)`` is Walsh code c of length L and p(k) is the
+pilot value of subcarrier k loaded by software. Every group must get at least
+one block in every bundle, which holds when ``K <= 12 * min(P, count)``.
+
+3. Arithmetic
+=============
+
+Every rule below is bit-exact. The reference model implements exactly these
+steps. Rounding is round half up, ``rnd(x, s) = (x + 2^(s-1)) >> s`` with an
+arithmetic shift, on I and Q separately. Saturation is symmetric,
+``sat_W(x)`` clamps to ``[-(2^(W-1)-1), 2^(W-1)-1]``.
+
+3.1 Gain alignment (ing)
+------------------------
+
+Every input component is aligned to the reference exponent ``gref``
+(CFG_GAIN) with the antenna's gain exponent ``g`` from TUSER.
+
+* ``g >= gref``: ``y = sat_16(y_raw << (g - gref))``
+* ``g < gref``: ``y = sat_16(rnd(y_raw, gref - g))``
+
+An antenna saturates in an RE when one of its components was clamped or its
+raw component was -32768 or +32767. The RE then carries the IN_SAT flag and the
+antenna's saturation counter counts the RE once. The power meter sums
+``y_I^2 + y_Q^2`` of the aligned samples of every antenna and RE of a symbol in
+48 bits and counts the samples.
+
+3.2 Estimation (che)
+--------------------
+
+The pilot value ``p`` is Q1.14 I/Q and must have unit modulus. The despread
+input of antenna a and subcarrier k is
+
+``z = sat_19(rnd(conj(p) * y, 12))``
+
+so z has two fraction bits below the input LSB. The exact despread sum of
+layer ``l = g*L + c`` is ``S = sum over blocks of group g in the bundle of
+sum_i w_c(i) * z(k_i)``, and the group's block count is ``n_g``. With the
+constant table ``RECIP[n] = round(2^24 / n)`` for n = 1 to 84, the estimate is
+
+``h = sat_18(rnd(S * RECIP[L*n_g], 26 - F))``
+
+with F the estimate scale (2 to 6), so h has F fraction bits below the input
+LSB. Layers at or above K are zero. A clamped estimate sets EST_SAT for the
+bundle and counts.
+
+The residual energy of the bundle, in units of ``(1/4 LSB)^2``, is
+
+``R = sum_a sum_k |z|^2 - sum_a sum_(l<K) rnd(|S|^2 * RECIP[L*n_g], 24)``
+
+and the degrees of freedom are ``dof = NKR_ANTENNAS * (N_sc - K)``, where N_sc
+is the number of pilot subcarriers received in the bundle (zero if negative).
+Both are summed up the tree. The root's noise variance in input LSB squared is
+``R * 2^-4 / dof``, computed as the inverter's numerics document states, never
+below the floor register and equal to it when dof is zero.
+
+3.3 Gram (gram)
+---------------
+
+``G_ij = sum_a conj(h_ai) * h_aj`` for ``i <= j``, exact in 44 bits, over the
+chip's antennas. Entries are numbered along the upper triangle row by row,
+``n(i,j) = i*NKR_LAYERS - i*(i-1)/2 + (j - i)``. Children's sums are added
+entry by entry modulo 2^44, which never wraps at legal sizes.
+
+3.4 Inverse (inv)
+-----------------
+
+The root inverts ``G + s*I`` with ``s = 2^(2F) * sigma^2`` for MMSE and
+``s = 0`` for ZF, and hands every chip the following per bundle. The internal
+algorithm, its widths and its rounding are given in the numerics document
+(doc/numerics.rst), which the reference model follows.
+
+=========  ==========  ==================================================
+field      width       meaning
+=========  ==========  ==================================================
+mu_lj      18-bit I/Q  mantissa of D, full matrix, row l column j
+c_j        5           left shift of estimate column j before the array
+gsh_l      7           right shift of row l in weight generation
+wsh_l      6           right shift of row l in detection
+beta_l     24          DL normalization of layer l (scale format)
+bias_l     24          MMSE bias reciprocal 1/mu_l (scale format)
+sinr_l     16          SINR of layer l (UF16, bias 15)
+noise      16          sigma^2 in input LSB squared (UF16, bias 0)
+=========  ==========  ==================================================
+
+D_lj equals ``mu_lj * 2^(r_l + c_j)`` for a row exponent r_l that the root
+folds into gsh_l, so only the shifts travel. The weight of layer l for antenna
+a is ``W_la = a_la * 2^-(wsh_l + 18)`` symbol per input LSB.
+
+3.5 Weight generation (wgen on the array)
+-----------------------------------------
+
+For antenna a the array takes ``u_j = sat_18(conj(h_aj) << c_j)`` on lane j,
+holds ``mu_lj`` as the weight of row l and lane j, and forms the exact sum
+``t_l = sum_j mu_lj * u_j``. The weight written back in place is
+
+``a_la = sat_18(rnd(t_l, gsh_l))``
+
+A clamped weight sets WEIGHT_SAT for the bundle and counts.
+
+3.6 Detection (mac)
+-------------------
+
+For beat b (antennas 16b to 16b+15) the exact lane sum of layer l is
+``s_lb = sum_i a_l,16b+i * y_16b+i``. It is rounded to the partial scale and
+wrapped, ``P_lb = rnd(s_lb, wsh_l) mod 2^24``, and the beats of the chip and
+the partials of all chips are added modulo 2^24. The result P_l represents
+``x_l = P_l * 2^-18`` symbols. Because every rounding depends on one beat
+alone, a chip built for 128 antennas gives exactly what two 64-antenna chips
+give.
+
+3.7 Output (post)
+-----------------
+
+With ``bias_l = m * 2^-e`` (m unsigned 18-bit, ZF uses m = 2^17, e = 17) the
+unbiased product is ``q_l = P_l * m``. For layers below K let ``n_l`` be the
+bit length of ``|q_l|`` (0 for zero) and ``E_l = max(0, n_l - e_l - 18)``. The
+block exponent is ``E = min(15, max_l E_l)`` and the output is
+
+``o_l = sat_16(rnd(q_l, E + 3 + e_l))``
+
+so that ``x_l / mu_l = o_l * 2^(E - 15)``. Layers at or above K are zero. A
+clamp sets OUT_SAT on the RE. An RE without weights of its own generation is
+output as zeros with E = 0 and its flag.
+
+4. Units and interfaces
+=======================
+
+Each unit is one directory of ``rtl/`` with modules of at most about 600 lines
+of logic. Every interface below runs on ``clk``. A pulse is one cycle long.
+``[W]`` gives a width, names in capitals are from ``nkr_defs.vh`` and
+``nkr_build.vh``.
+
+4.1 Configuration and status (seq to every unit)
+------------------------------------------------
+
+seq drives the active configuration. It changes only in the cycle after
+``ing_slot_start`` when a commit is taken, and is otherwise constant.
+
+=======================  ==============  ====================================
+signal                   width           meaning
+=======================  ==============  ====================================
+cfg_snap                 NKR_SNAP_W      K, L, P, F, zf, PRB range, config id
+cfg_gain_ref             4               reference gain exponent
+cfg_noise_floor          16              UF16, bias 0
+cfg_zf_thresh            16              Q0.16 of the normalized pivot
+cfg_mmse_thresh          16              Q8.8 multiple of normalized sigma^2
+cfg_bundle_timeout       16              cycles from a bundle's last pilot RE
+cfg_child_timeout        16              cycles
+cfg_merge_timeout        16              cycles
+cfg_root                 1
+cfg_parent_en            1
+cfg_child_en             2
+cfg_ul_en, cfg_dl_en     1 each
+=======================  ==============  ====================================
+
+Every unit reports errors as ``<unit>_err[NKR_ERR_W]`` pulses (bit positions
+NKR_ERR_*) and events as ``<unit>_cnt[NKR_CNT_W]`` pulses (NKR_CNT_*). The top
+level ORs them into seq. Each counter has exactly one source unit.
+
+4.2 ing
+-------
+
+Inputs: UL AXI-S (``ul_in_*``), the configuration, and the schedule lookup
+answer ``seq_sched_class[2]`` for the symbol that ing presents on
+``ing_sched_slot[5]`` and ``ing_sched_symbol[4]`` in the same cycle.
+
+``ing_slot_start`` pulses with ``ing_slot_sfn[10]`` and ``ing_slot_slot[5]``
+when the first beat of a new (sfn, slot) is accepted. ing applies the active
+configuration that seq presents in the following cycle to that beat and all
+later ones.
+
+Pilot beats to che, one beat a cycle at most, no backpressure:
+
+========================  =====================  ===========================
+signal                    width                  meaning
+========================  =====================  ===========================
+ing_pil_valid             1
+ing_pil_data              512                    aligned samples, lane i at
+                                                 [32i+31:32i] as {Q, I}
+ing_pil_beat              NKR_BEAT_IDX_W         beat within the RE
+ing_pil_last              1                      last beat of the RE
+ing_pil_tag               NKR_TAG_W              sc, sfn, slot, symbol
+ing_pil_bundle            8                      bundle index
+ing_pil_bundle_first      1                      RE is the bundle's first sc
+ing_pil_bundle_last       1                      RE is the bundle's last sc
+ing_pil_snap              NKR_SNAP_W             configuration of the RE
+ing_pil_flags             16                     NKR_FL_* of the RE
+ing_sym_start             1                      first beat of any symbol
+========================  =====================  ===========================
+
+A bundle that is open when a different bundle's first RE or a new symbol
+arrives was truncated, and che closes it invalid.
+
+Data REs to mac through the input FIFO, with backpressure on the FIFO output:
+``ing_dat_valid``, ``mac_dat_ready``, ``ing_dat_data[512]``,
+``ing_dat_beat``, ``ing_dat_last``, ``ing_dat_tag``, ``ing_dat_bundle[8]``,
+``ing_dat_gen[NKR_GEN_W]`` (the latest pilot of the same slot that started
+before this symbol) and ``ing_dat_flags[16]`` (NO_WEIGHTS when there is no such
+pilot, FRAMING, IN_SAT, RANGE). A malformed RE is still passed on as exactly
+one RE of ``NKR_BEATS`` beats with FRAMING set. A FIFO overflow drops the RE,
+raises FIFO_OVF and counts.
+
+Status: ``ing_sat_inc[NKR_ANTENNAS]`` pulses once an RE for each saturated
+antenna. ``ing_pwr_valid`` pulses at the first beat after a symbol with
+``ing_pwr_tag[19]``, ``ing_pwr_sum[48]`` and ``ing_pwr_count[32]`` of the
+symbol that ended.
+
+4.3 che
+-------
+
+che takes the pilot beats and owns the pilot table (4,096 x 32, nkr_ram_sp).
+Table access from seq uses ``seq_pil_req``, ``seq_pil_we``,
+``seq_pil_addr[12]``, ``seq_pil_wdata[32]`` and answers ``che_pil_ack`` with
+``che_pil_rdata[32]``. A pilot RE's lookup wins a collision and the table
+access is served in a later free cycle.
+
+At a bundle's first RE che asks the weight store for a slot with
+``che_alloc_valid``, ``che_alloc_gen``, ``che_alloc_bundle``,
+``che_alloc_snap`` and ``che_alloc_first`` (first bundle of a new generation).
+The store answers exactly two cycles later with ``wst_alloc_done``,
+``wst_alloc_ok`` and ``wst_alloc_slot[NKR_WST_SLOT_W]``.
+
+che writes the estimate rows four at a time, ``che_wr_valid``,
+``che_wr_slot``, ``che_wr_quad[NKR_QUAD_IDX_W]`` and
+``che_wr_data[NKR_QUAD_W]``, with row ``4q+r`` at ``[r*NKR_ROW_W +:
+NKR_ROW_W]`` and word l of a row at ``[36l+35:36l]`` as {Q, I}. The store
+always accepts che.
+
+After the last quad, ``che_done_valid`` pulses with ``che_done_slot``,
+``che_done_gen``, ``che_done_bundle``, ``che_done_snap``,
+``che_done_resid[48]``, ``che_done_dof[16]`` and ``che_done_flags[16]``
+(NKR_BF_*). gram and wst both take it.
+
+4.4 wst
+-------
+
+Reads of all clients are request and grant: a client holds ``<c>_rd_req``
+with slot and quad until ``wst_<c>_rd_gnt``, and the data arrive on
+``wst_rd_data[NKR_QUAD_W]`` exactly NKR_WST_RD_LAT cycles after the grant with
+``wst_<c>_rd_valid``. Clients are gram (estimate quads), wgen (estimate quads
+and weight writes ``wgen_wr_*`` with ``wst_wgen_wr_gnt``), and the load ports
+ld0 (uplink) and ld1 (downlink). che is never refused and wins every cycle it
+writes.
+
+``gram_taken_valid`` with a slot tells the store the Gram has been read.
+``wgen_find_valid`` with a generation and bundle returns the slot two cycles
+later on ``wst_find_done``, ``wst_find_ok`` and ``wst_find_slot``.
+``wgen_meta_valid`` with a slot, ``wgen_meta_data[NKR_META_W]`` and
+``wgen_meta_state_valid`` completes a bundle as valid or invalid.
+
+A load port asks with ``ld<n>_req``, ``ld<n>_gen`` and ``ld<n>_bundle``. The
+store answers two cycles later with ``wst_ld<n>_done``,
+``wst_ld<n>_status[2]`` (NKR_LD_*), ``wst_ld<n>_slot`` and
+``wst_ld<n>_meta[NKR_META_W]``. With NKR_LD_OK the port is a registered reader
+of the slot until it pulses ``ld<n>_retire``. The downlink pin ports
+``dl_pin_*`` are described in section 5.
+
+4.5 gram
+--------
+
+gram reads each estimated bundle from the store, accumulates
+``NKR_ENTRIES`` complex MACs one antenna row a cycle and merges the children's
+Gram streams. At the root it hands the bundle to inv, otherwise to the upward
+Gram channel. Both use the Gram beat stream: ``<src>_valid``,
+``<dst>_ready``, ``<src>_data[256]``, ``<src>_last``. The first beat is the
+tag beat (NKR_BT_*: generation, bundle, snapshot, bundle flags, residual
+energy, degrees of freedom), followed by ``NKR_GB_BEATS`` body beats of five
+44-bit scalars each. The children's streams (``lnk_c0_gram_*``,
+``lnk_c1_gram_*``) have the same format. The local stream to inv is
+``gram_inv_*`` and to the parent ``gram_up_*``.
+
+4.6 inv
+-------
+
+inv takes the Gram beat stream and produces the inverse beat stream
+``inv_wgen_*`` in the same handshake: the tag beat (generation, bundle,
+snapshot, bundle flags, noise), ``NKR_IB_FIELD_BEATS`` beats of row fields
+(NKR_IR_*, three rows a beat) and then the rows of mu, ``NKR_IB_ROW_BEATS``
+beats a row of seven words each. A bundle with INVALID or INCOMPLETE set
+produces the tag beat with INVALID set and zero body beats. The same stream
+goes down the tree.
+
+4.7 wgen and mac
+----------------
+
+wgen takes the inverse stream, finds the bundle's slot, loads mu into the
+array, streams the estimate rows through it and writes the weights back in
+place, then writes the slot's metadata and marks it valid. It also loads the
+weights of each data RE's bundle through load port ld0 into the array's
+shadow weight registers ahead of the RE.
+
+mac takes the data REs from ing and hands one result per RE to post:
+``mac_re_valid``, ``mac_re_part[48*NKR_LAYERS]`` (P_l as {Q, I} 24-bit),
+``mac_re_tag``, ``mac_re_gen``, ``mac_re_bundle``, ``mac_re_flags[16]`` and
+``mac_re_meta[NKR_META_W]``. There is no backpressure on this interface.
+
+4.8 post and seq
+----------------
+
+post merges the children's partials (``lnk_c<n>_det_*``), forwards the sum to
+the parent off the root (``post_up_*``), and at the root drives the UL AXI-S
+output. seq holds the registers, tables, counters and the APB bridge.
+
+5. Weight store and bundle life cycle
+=====================================
+
+The estimate store is the weight store. A bundle's slot first receives the
+18-bit estimates and later the weights, because the weight column of antenna a
+depends only on the estimate row of the same antenna, so wgen overwrites each
+row in place.
+
+Physical slots are allocated from a free set, and each live generation keeps
+its own bundle-to-slot map. A generation is keyed by the system frame number,
+slot and symbol of its pilot. Up to ``NKR_WST_GENS`` generations are live. The
+store has ``NKR_WST_SLOTS = NKR_BUNDLES + 8`` slots.
+
+A slot is in one of the states empty, estimating, estimated, waiting for D,
+valid or invalid. A generation is superseded when the first bundle of a newer
+generation is allocated. A slot of a superseded generation returns to the free
+set once it has no registered reader and no downlink pin. A downlink symbol is
+bound to the newest generation whose pilot has completed, and pins every
+bundle of that generation that it has yet to load, until it loads it or ends.
+che never waits: if the free set is empty, the bundle is marked invalid with
+NO_SLOT.
+
+An uplink data RE uses the generation of the latest pilot of its own slot that
+started before its symbol. If that generation is valid for the RE's bundle the
+RE is detected. If it is still in progress the RE waits in the input FIFO and
+the bundle timeout bounds the wait. If there is none, or it is invalid, or the
+store no longer holds it, the RE is output as zeros with its flag.
+
+6. Array sharing
+================
+
+The mac array serves uplink detection first, weight generation second and
+downlink precoding last, one RE or one estimate row at a time. Uplink
+detection uses the whole array at line rate during data bursts. Weight
+generation uses the pilot bursts and the gaps. Downlink precoding gets the
+remaining cycles, and its input is held with TREADY low when it has none.
+Downlink weights cannot be overwritten while a downlink symbol still needs
+them, because of the pins of section 5.
+
+7. Budgets
+==========
+
+The budget below closes the 2 us (983 cycles) weight deadline for a four-chip
+tree of depth two with 49 cycles per hop on error-free links. Cycles count from
+the last beat of the bundle's last pilot RE.
+
+=================================================  ======
+step                                               cycles
+=================================================  ======
+che estimate final, first row written              40
+gram 64 rows and pipeline                          80
+two hops up, frames verified and merged            180
+inv latency                                        300
+two hops down, inverse frames                      150
+wgen D load, 64 rows, rounding and write back      100
+total                                              850
+=================================================  ======
+
+A single chip needs about 520 cycles. inv accepts one bundle every 80 cycles,
+faster than the 96-cycle bundle period of 2-PRB bundles, so a delay drains.
+With 1-PRB bundles the backlog waits in the store and the 2 us figure is
+stated for bundles of two or more PRBs.

@@ -1,0 +1,183 @@
+============================
+Nekkar-MIMO Design Review
+============================
+
+1. Method
+=========
+
+The architecture was reviewed against the requirements before design work by
+reviewers who had no part in it. They worked concrete cases through it step by
+step and reported only faults they could show with a failing case. A second
+reading of the plan added the cases R-14 to R-19. Each row below gives the
+failing case, its severity, the fix now in the architecture or the reason for
+none, and the test or run that covers it. A coverage entry marked *not yet
+written* names a test that does not exist in this release.
+
+2. Findings
+===========
+
+The findings and their resolutions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R-01
+     - Each chip normalized the downlink by its own column norms, so the sum
+       over two 64-antenna chips was no longer diagonal (about -33 dB
+       worst-layer leakage with ZF) and differed from a 128-antenna chip.
+     - high
+     - The root computes beta from n_l = (D G D)_ll and sends it with the
+       inverse.
+     - DL bit-identity test, two chips against one 128-antenna chip, and DL
+       leakage test on 2 and 4 chips (not yet written).
+   * - R-02
+     - One array cannot run uplink detection and downlink precoding in the
+       same symbol period. After a UL-to-DL switch the first DL symbol gets
+       4,432 of the 13,104 cycles it needs.
+     - high
+     - None in RTL, because one array serves both directions and no DL
+       deadline is set. The sharing rule and the DL share during UL bursts
+       are specified.
+     - DL overlap test measuring completeness, order and DL throughput (not
+       yet written).
+   * - R-03
+     - With K not a multiple of L the residual kept the energy of unused
+       cover codes, so K = 13, L = 4, P = 2 counted 8 instead of 11 degrees
+       of freedom a group and sigma^2 was 1.4 dB high.
+     - medium
+     - dof = antennas x (pilot subcarriers in the bundle - K).
+     - che unit test at K = 5, 13 with L = 4; top-level noise and SINR test
+       at K = 5, 6, 13, 14 (not yet written).
+   * - R-04
+     - 1-PRB bundles last 48 cycles while gram needs 64, wgen 64 and inv 80,
+       and the store would be 133 % busy.
+     - medium
+     - che has absolute priority at the store, gram and wgen are paced, the
+       backlog waits in the store, and the 2 us figure is stated for bundles
+       of two or more PRBs.
+     - che unit test with 136 back-to-back 1-PRB bundles, wst arbitration
+       test; top-level test at K = 12 (not yet written).
+   * - R-05
+     - Two 32-bit adds in one stage take 2.2 ns against the 2.035 ns period,
+       and the real adds are 38 to 44 bits wide.
+     - high
+     - One carry-propagate add a stage, carry-save inside trees, and an early
+       synthesis run before stage counts were frozen.
+     - make synth-probe (figures in the architecture document); make synth on
+       the full design (not yet run).
+   * - R-06
+     - Two fixed fraction bits in the estimate fail the accuracy target at
+       -42 dBFS (about -38 dB output error at a 30 dB condition number).
+     - high
+     - Shadowed estimate scale F of 2 to 6 fraction bits, set by software
+       from the input power meter.
+     - make numerics sweep from -6 to -42 dBFS; top-level accuracy sweep (not
+       yet written).
+   * - R-07
+     - A noise estimate from the rounded estimates misses the SINR target by
+       up to 0.08 dB rms at -42 dBFS and 30 dB SINR.
+     - high
+     - The residual energy is taken from the exact despread sums.
+     - che unit test of R; make numerics SINR cases.
+   * - R-08
+     - gram could not hold its local Gram while the children's arrived
+       100 to 175 cycles later.
+     - medium
+     - A Gram merge buffer of four bundles in every chip.
+     - gram unit test with late children; 4-chip line-rate test (not yet
+       written).
+   * - R-09
+     - A new pilot overwrote weights that a DL symbol still needed, so its
+       remaining REs were zeroed depending on timing.
+     - high
+     - DL symbols are bound at the root and pin every bundle they have yet
+       to load, and slots come from a free set with a per-generation map
+       (R-18). Any RE that still finds another generation is zeroed and
+       flagged.
+     - Murphi weight-store model (make model); DL tests (not yet written).
+   * - R-10
+     - A pilot dropped at a leaf of a depth-two tree deadlocked the middle
+       chip or mixed generations.
+     - high
+     - Child timeout at every node, generation and bundle tags on Gram and
+       inverse frames, incomplete flag, invalid inverse for an incomplete
+       bundle, stale frames dropped.
+     - gram unit test with a child beyond the timeout and a stale frame;
+       4-chip dropped-pilot test (not yet written).
+   * - R-11
+     - With two identical users in MMSE mode one exponent per bundle left
+       the healthy layers about 2 significant bits.
+     - high
+     - Per-row exponents of D and A, column equilibration shifts (R-16), the
+       weight shift from n_l and the MMSE near-singularity flag.
+     - make numerics rank-deficient case; inv unit test with two identical
+       users.
+   * - R-12
+     - Link re-initialization after one chip's core reset flushed repeatedly
+       and reused sequence numbers.
+     - high
+     - INIT and INIT-ACK with a reset epoch, one flush per new epoch, frames
+       tagged with the epoch (see R-15).
+     - Murphi link model (make model); 2- and 4-chip core reset tests (not
+       yet written).
+   * - R-13
+     - The four-chip budget had 83 cycles of slack with inv at 100 % load,
+       so one replay made every later bundle late.
+     - medium
+     - inv accepts one bundle every 80 cycles, the deadline is required on
+       error-free links and the CRC test reports the worst weight latency.
+     - inv unit throughput test; 4-chip CRC test (not yet written).
+   * - R-14
+     - A line-rate DL symbol that outranked weight generation starved it
+       through a pilot burst, so UL weights were late and the input FIFO
+       overflowed.
+     - high
+     - Weight generation ranks above DL precoding. The DL input is held
+       when the array has no cycles for it. Pins keep DL weights safe.
+     - mac arbitration unit test; DL overlap test (not yet written).
+   * - R-15
+     - A core reset cleared the epoch register to its reset value, so the
+       partner took the new INIT for a repeat, never flushed, and the link
+       hung.
+     - high
+     - The port leaving reset learns the last epoch its partner saw and
+       chooses a different one before INIT, as the tree port document
+       states.
+     - Murphi link model with the epoch cleared by reset (make model).
+   * - R-16
+     - An 18-bit D with row exponents alone reached only about -38 dB with
+       one layer 30 dB weaker than the others.
+     - high
+     - Column equilibration shifts c_j applied to the estimates before the
+       array, with per-row exponents folded into the weight shifts.
+     - make numerics power-imbalance case; inv unit test.
+   * - R-17
+     - Generations were only slot and symbol, so after 10 ms a bundle not
+       rewritten by a shorter pilot passed old weights as current.
+     - high
+     - The generation includes the system frame number, and a superseded
+       generation's slots are freed, so only the live generations exist.
+     - wst unit test of supersession and MISMATCH; 20-slot top-level test
+       (not yet written).
+   * - R-18
+     - With a bundle-size change a pilot overwrote slots that a bound DL
+       symbol had yet to read, because slot index equalled bundle index.
+     - high
+     - Slots come from a free set with a bundle-to-slot map per generation,
+       and a bound DL symbol pins its remaining bundles.
+     - Murphi weight-store model; wst unit test of pins; DL reconfiguration
+       test (not yet written).
+   * - R-19
+     - Shadow registers committed at every slot change, so a tree could run
+       one slot with mixed configurations without a flag.
+     - high
+     - Commit only at an armed target frame and slot, written last, and a
+       configuration id in Gram frames whose mismatch makes the bundle
+       incomplete.
+     - seq unit test of armed commit; gram unit test of id mismatch.

@@ -1,0 +1,434 @@
+===============================
+Nekkar-MIMO Interface Datasheet
+===============================
+
+1. Function
+===========
+
+Nekkar-MIMO detects up to 16 uplink layers from ``NKR_ANTENNAS`` antennas of a
+100 MHz 5G NR TDD carrier and precodes the downlink with the transposed
+detector weights. It takes frequency-domain samples, estimates the channel per
+bundle of PRBs from orthogonal pilots, forms regularized MMSE or zero-forcing
+weights and applies them in a 256-CMAC array. Up to four chips join in a tree
+through the tree ports, and only the root inverts the Gram matrix. The
+arithmetic is specified bit for bit in the architecture document
+(doc/architecture.rst, section 3) and the numerics document
+(doc/numerics.rst).
+
+2. Parameters
+=============
+
+The build parameters of ``nkr_top`` are listed below.
+
+================  =======  ===========================================
+parameter         default  legal values
+================  =======  ===========================================
+NKR_ANTENNAS      64       16, 32, 64, 128
+NKR_LAYERS        16       4, 8, 16
+NKR_PRBS          273      1 to 273
+================  =======  ===========================================
+
+``NKR_BEATS = NKR_ANTENNAS / 16`` beats carry one RE.
+
+3. Ports
+========
+
+Every port except the APB group is synchronous to ``clk``. The APB group is
+synchronous to ``pclk``. The ports are listed below.
+
+================  ===  ===================  ======================================
+port              dir  width                description
+================  ===  ===================  ======================================
+clk               in   1                    core clock, 491.52 MHz
+rst_n             in   1                    core reset, active low, asynchronous
+pclk              in   1                    APB clock, asynchronous to clk
+presetn           in   1                    APB reset, active low, asynchronous
+ul_in_tvalid      in   1                    uplink input
+ul_in_tready      out  1
+ul_in_tdata       in   512
+ul_in_tuser       in   96
+ul_in_tlast       in   1                    last beat of an RE
+ul_out_tvalid     out  1                    uplink output (root)
+ul_out_tready     in   1
+ul_out_tdata      out  512
+ul_out_tuser      out  324
+ul_out_tlast      out  1                    last RE of the active range
+dl_in_tvalid      in   1                    downlink layer input (root)
+dl_in_tready      out  1
+dl_in_tdata       in   512
+dl_in_tuser       in   32
+dl_in_tlast       in   1                    last RE of a symbol
+dl_out_tvalid     out  1                    downlink antenna output
+dl_out_tready     in   1
+dl_out_tdata      out  512
+dl_out_tuser      out  48
+dl_out_tlast      out  1                    last beat of an RE
+psel              in   1                    APB3
+penable           in   1
+pwrite            in   1
+paddr             in   16                   byte address
+pwdata            in   32
+prdata            out  32
+pready            out  1
+pslverr           out  1
+irq               out  1                    level, synchronous to clk
+up_tx_valid       out  1                    tree port to the parent
+up_tx_ctrl        out  1                    control beat marker
+up_tx_data        out  256
+up_rx_valid       in   1                    tree port from the parent
+up_rx_ctrl        in   1
+up_rx_data        in   256
+dn0_tx_*          out  1, 1, 256            tree port to child 0
+dn0_rx_*          in   1, 1, 256            tree port from child 0
+dn1_tx_*          out  1, 1, 256            tree port to child 1
+dn1_rx_*          in   1, 1, 256            tree port from child 1
+================  ===  ===================  ======================================
+
+In this release the downlink ports and the tree ports are held idle:
+``dl_in_tready`` and ``dl_out_tvalid`` are low, every ``*_tx_valid`` is low
+and the ``*_rx_*`` inputs are ignored. A chip therefore works only as a single
+root. The calibration table answers every access with PSLVERR.
+
+4. Streams
+==========
+
+4.1 Symbol tag
+--------------
+
+Every stream carries the 31-bit tag shown below.
+
+=======  ==========  ============================================
+bits     field       meaning
+=======  ==========  ============================================
+3:0      symbol      symbol in the slot, 0 to 13
+8:4      slot        slot in the frame, 0 to 19
+18:9     sfn         system frame number, 0 to 1023
+30:19    sc          subcarrier, 0 to 3,275
+=======  ==========  ============================================
+
+A generation is the {sfn, slot, symbol} of a pilot symbol, so weights never
+pass for those of another frame.
+
+4.2 Uplink input
+----------------
+
+An RE is ``NKR_BEATS`` beats, antennas 16b to 16b+15 in beat b. Antenna lane i
+of a beat is ``tdata[32i+31:32i]`` as {Q[15:0], I[15:0]} in two's complement.
+TLAST marks the last beat of every RE. TUSER is the same on every beat of an
+RE and is laid out as follows.
+
+=======  ==========  ============================================
+bits     field       meaning
+=======  ==========  ============================================
+30:0     tag         section 4.1
+31       reserved    zero
+95:32    gain        lane i gain exponent at [35+4i:32+4i], 0 to 15
+=======  ==========  ============================================
+
+The sample's value is ``tdata * 2^gain`` and is aligned to the reference
+exponent CFG_GAIN as the architecture document states (section 3.1).
+
+``ul_in_tready`` is high except while ``rst_n`` is low or the core reset
+synchronizer has not released, so the input is never stalled.
+
+4.3 Legal input timing
+----------------------
+
+The uplink input must follow these rules.
+
+* At most one RE every four cycles.
+* A symbol's REs arrive as one burst in increasing subcarrier order within the
+  active PRB range, followed by an idle gap, in a symbol period of 17,536
+  cycles, as an FFT output is.
+* Symbols of a slot arrive in order. A new slot starts with its symbol 0 or
+  with its first uplink symbol.
+* A downlink symbol finishes its intake before the next pilot symbol's burst
+  reaches its subcarriers.
+
+The block detects and flags these violations: an RE with fewer or more beats
+than ``NKR_BEATS`` (FRAMING, the RE is padded with zero beats or cut to
+``NKR_BEATS`` beats and yields exactly one output), a subcarrier that does not
+increase within a symbol (FRAMING), and a subcarrier outside the active range
+(RANGE, FRAMING error bit). An RE rate above one every four cycles can overflow
+the input FIFO, which drops whole REs and raises FIFO_OVF. A burst longer than
+13,104 cycles is not detected but may delay weight generation past the
+deadline.
+
+4.4 Uplink output
+-----------------
+
+Every uplink data RE yields exactly one output beat, in input order. Layer l
+is ``tdata[32l+31:32l]`` as {Q, I}, with value ``o * 2^(E - 15)`` symbols for
+the block exponent E. Layers at or above K are zero. TLAST marks the RE whose
+subcarrier is the last of the active range. TUSER is laid out as follows.
+
+=========  ==========  ================================================
+bits       field       meaning
+=========  ==========  ================================================
+30:0       tag         tag of the input RE
+31         reserved    zero
+35:32      exp         block exponent E, 0 to 15
+51:36      flags       RE flags, section 4.5
+67:52      noise       bundle noise variance, UF16 with bias 0
+323:68     sinr        layer l SINR at [83+16l:68+16l], UF16 bias 15
+=========  ==========  ================================================
+
+The unsigned float UF16 holds ``{exp[4:0], mant[10:0]}`` with value
+``(1 + mant/2048) * 2^(exp - bias)`` for exp above zero and
+``mant/2048 * 2^(1 - bias)`` for exp zero. The noise variance is in input LSB
+squared after gain alignment. The SINR is linear.
+
+When ``ul_out_tready`` is low, output REs wait in a buffer of 64 REs. An RE
+that finds the buffer full is dropped, UL_OVF is raised and counted.
+
+4.5 RE flags
+------------
+
+Each set flag names a condition of the RE or of its bundle.
+
+===  ===========  ==================================================
+bit  name         meaning
+===  ===========  ==================================================
+0    NO_WEIGHTS   no pilot of the RE's slot started before its symbol
+1    INVALID      the bundle's generation is invalid or timed out
+2    GEN_MISM     the weight store no longer holds the generation
+3    FRAMING      short, long or out-of-order RE
+4    IN_SAT       an input sample of the RE saturated
+5    ILL_COND     ZF pivot clamped in the bundle
+6    NEAR_SING    MMSE pivot near singular in the bundle
+7    MERGE_TO     a child's partial timed out
+8    EST_SAT      an estimate of the bundle saturated
+9    WEIGHT_SAT   a weight of the bundle saturated
+10   OUT_SAT      an output mantissa was clamped
+11   RANGE        subcarrier outside the active range
+===  ===========  ==================================================
+
+An RE with NO_WEIGHTS, INVALID, GEN_MISM, FRAMING or RANGE is output as zeros
+with E = 0. It is never detected with weights of another bundle or
+generation.
+
+4.6 Downlink streams
+--------------------
+
+The downlink input carries one RE a beat, layer l at ``tdata[32l+31:32l]`` as
+{Q, I}, with the tag in ``tuser[30:0]``. The downlink output carries one RE in
+``NKR_BEATS`` beats, antenna lane i of beat b at ``tdata[32i+31:32i]``, the tag
+in ``tuser[30:0]`` and flags in ``tuser[39:32]`` (bit 0 NO_WEIGHTS, 1 INVALID,
+2 GEN_MISM, 3 saturation in this beat, 4 FRAMING). Both are held idle in this
+release.
+
+5. Tree port
+============
+
+The tree port's beat, frame and control formats, its credit, acknowledgement,
+replay and epoch rules are specified in the tree port document
+(doc/tree_port.rst). Frames of the Gram and inverse channels carry the beat
+streams of the architecture document (sections 4.5 and 4.6) unchanged, so a
+Gram frame sequence holds one tag beat and ``NKR_GB_BEATS`` body beats for
+each bundle, and an inverse sequence one tag beat and ``NKR_IB_BEATS`` body
+beats. A Gram tag beat carries the configuration id, and a child whose id
+differs from the root's makes the bundle incomplete.
+
+6. Registers
+============
+
+6.1 Map
+-------
+
+Registers are 32 bits wide at word-aligned byte addresses. Unused bits read
+zero and ignore writes. An access to an address not listed gets PSLVERR and
+reads zero. The map is given below.
+
+=============  ===============  ====  =========================================
+address        name             type  content
+=============  ===============  ====  =========================================
+0x0000         ID               RO    0x4E4B5231
+0x0004         BUILD            RO    [7:0] antennas, [12:8] layers,
+                                      [24:16] PRBs
+0x0008         ROLE             RW    [0] root, [1] parent enable, [2] child 0
+                                      enable, [3] child 1 enable, [8] UL
+                                      enable, [9] DL enable
+0x0010         CFG_LAYERS       SH    [4:0] K, 1 to NKR_LAYERS
+0x0014         CFG_PRB          SH    [8:0] first PRB, [24:16] PRB count
+0x0018         CFG_BUNDLE       SH    [2:0] P, [10:8] L, [16] ZF, [26:24] F
+0x001C         CFG_GAIN         SH    [3:0] reference gain exponent
+0x0020         CFG_FLOOR        SH    [15:0] noise floor, UF16 bias 0
+0x0024         CFG_ZF_TH        SH    [15:0] ZF pivot threshold, Q0.16
+0x0028         CFG_MM_TH        SH    [15:0] MMSE threshold, Q8.8 of sigma^2
+0x002C         CFG_ID           SH    [7:0] configuration id
+0x0030         CFG_BTO          SH    [15:0] bundle timeout, cycles
+0x0034         CFG_CTO          SH    [15:0] child timeout, cycles
+0x0038         CFG_MTO          SH    [15:0] merge timeout, cycles
+0x003C         COMMIT           RW    [9:0] target sfn, [14:10] target slot,
+                                      [31] armed
+0x0040         STATUS           RO    [3:0] link up (up, dn0, dn1, spare),
+                                      [8] commit armed
+0x0044         ERR              W1C   sticky error bits, section 6.4
+0x0048         IRQ_EN           RW    interrupt enables, one per ERR bit
+0x004C         IRQ_STATUS       RO    ERR and IRQ_EN
+0x0050         PWR_SYM          RO    [18:0] {sfn, slot, symbol} measured,
+                                      a read latches the three below
+0x0054         PWR_LO           RO    power sum [31:0]
+0x0058         PWR_HI           RO    power sum [47:32]
+0x005C         PWR_COUNT        RO    samples in the sum
+0x0080+4n      CNT n            RC    event counter n, section 6.5
+0x0110-0x0138  ACTIVE           RO    active copy of 0x0010 to 0x0038
+0x0400+4s      SCHED s          RW    slot s < 20, symbol y class at
+                                      [2y+1:2y]
+0x0800+4a      SAT a            RC    antenna a < NKR_ANTENNAS saturation
+                                      count, 16 bits
+0x4000+4k      PILOT k          RW    k < 4096, {Q[31:16], I[15:0]} Q1.14
+0x8000+4a      CAL a            RW    a < NKR_ANTENNAS, calibration
+=============  ===============  ====  =========================================
+
+Types: RO read only, RW read and write, SH shadowed (read returns the
+shadow), W1C write one to clear, RC read returns the count and any write
+clears it.
+
+The reset values of the active and shadow sets are K = 16, PRBs 0 to 272,
+P = 2, L = 4, ZF = 0, F = 4, gain reference 0, floor 1.0, ZF threshold
+0x0010, MMSE threshold 2.0, id 0 and timeouts of 4,096 cycles. ROLE resets to
+zero, so the block ignores uplink input until software sets the root and UL
+enable bits.
+
+6.2 Configuration commit
+------------------------
+
+Software writes the shadowed registers in any order and then writes COMMIT
+with the target frame and slot and the armed bit. The commit is taken at the
+first uplink beat whose sfn and slot equal the target. The shadow set is then
+checked and, if legal, becomes the active set for that beat and every later
+one. The armed bit clears and the COMMIT event bit of ERR is set. An illegal
+set is refused: the old active set stays, CFG_ILLEGAL is set and the armed bit
+clears. A set is legal when
+
+* 1 <= K <= NKR_LAYERS and K <= 12 * min(P, count),
+* L is 2 or 4, P is 1, 2 or 4, 2 <= F <= 6,
+* count >= 1, first + count <= NKR_PRBS,
+* ``max(1, floor(count / P)) <= NKR_BUNDLES``.
+
+Every chip of a tree must be armed with the same target, so all chips switch
+at the same slot. The configuration id travels with the Gram frames, and a
+child that committed a different id makes the bundle incomplete rather than
+mixing configurations. The estimate scale F must be the same on every chip.
+
+Software chooses F from the power meter. With ``P_rms`` the mean sample power
+of a pilot symbol in input LSB squared, F rises by one for every 6 dB below
+full scale as the numerics document states.
+
+6.3 Slot schedule table
+-----------------------
+
+Each symbol of each of the 20 slots has a class: 0 not uplink, 1 uplink
+data, 2 uplink pilot, 3 downlink. A pilot symbol carries every layer and
+starts a new generation. A data symbol uses the generation of the latest pilot
+of its own slot that started before it. A data symbol with no such pilot is
+output as zeros with NO_WEIGHTS. Symbols of class 0 and 3 on the uplink input
+are dropped. The table resets to zero.
+
+6.4 Errors and interrupts
+-------------------------
+
+ERR holds one sticky bit per error, listed below. ``irq`` is high while any
+bit of IRQ_STATUS is set.
+
+===  ============  ==============================================
+bit  name          set when
+===  ============  ==============================================
+0    FRAMING       an RE failed a framing check
+1    IN_SAT        an input sample saturated
+2    EST_SAT       a channel estimate saturated
+3    CFG_ILLEGAL   an armed commit found an illegal shadow set
+4    NO_SLOT       the weight store had no free slot for a bundle
+5    BUNDLE_TO     a bundle was not valid in time
+6    CHILD_TO      a child's Gram timed out
+7    STALE         a stale child frame was dropped
+8    MERGE_TO      a child's partial timed out
+9    ZF_ILL        a ZF pivot was clamped
+10   MMSE_SING     an MMSE pivot was near singular
+11   WEIGHT_SAT    a weight saturated
+12   GEN_MISM      a load found its generation overwritten
+13   LINK_CRC      a tree frame failed its CRC
+14   REPLAY        a tree port replayed
+15   LINK_DOWN     a tree port lost its partner
+16   UL_OVF        an uplink output RE was dropped
+17   FIFO_OVF      an input RE was dropped
+18   DL_SAT        a downlink output saturated
+19   NO_WEIGHTS    a data RE had no generation
+20   COMMIT        an armed commit was taken (event)
+21   CFG_MISM      a child's configuration id differed
+===  ============  ==============================================
+
+6.5 Counters
+------------
+
+Counters are 32 bits and saturate at the maximum. They are listed below.
+
+===  ============  ==============================================
+n    name          counts
+===  ============  ==============================================
+0    UL_RE_IN      uplink REs accepted (all classes)
+1    UL_RE_OUT     uplink REs output
+2    UL_RE_FLAG    uplink REs output with any flag of bits 0 to 3,
+                   7 or 11
+3    BUNDLE_OK     bundles that became valid
+4    BUNDLE_BAD    bundles that became invalid
+5    EST_SAT       saturated estimates
+6    WEIGHT_SAT    saturated weights
+7    STALE         stale child frames
+8    UL_OVF        dropped uplink output REs
+9    CRC           tree frames with CRC errors
+10   REPLAY        tree port replays
+11   DL_RE_IN      downlink REs accepted
+12   DL_RE_OUT     downlink REs output
+13   FRAMING       REs with framing errors
+14   FIFO_OVF      dropped input REs
+15   DL_SAT        saturated downlink samples
+===  ============  ==============================================
+
+7. Reset
+========
+
+The two resets are independent.
+
+A core reset (``rst_n`` low) clears every core register, table, queue and tree
+port, including the active and shadow configuration, the schedule table and
+the pilot table contents' validity (the pilot table must be reloaded). While
+it is low and until its synchronizer releases, ``ul_in_tready`` is low, the
+outputs' valid signals are low, and every APB transfer completes with PSLVERR
+and reads zero. The first APB transfer and the first uplink beat in the cycle
+after the release are served normally.
+
+An APB reset alone (``presetn`` low) resets only the APB side of the bridge.
+A transfer in flight at that moment completes in the core and its response is
+dropped, so a write may or may not have taken effect. The core keeps running
+and no core state changes.
+
+8. Requests that meet
+=====================
+
+The outcome of requests that meet on one register, table or resource is
+listed below.
+
+======================================  ===================================
+case                                    outcome
+======================================  ===================================
+shadow write in the commit cycle        the write lands in the shadow after
+                                        the copy and is not committed
+COMMIT write in the commit cycle        the new value arms a new commit
+ERR clear with an error in that cycle   the bit stays set
+counter clear with an event in that     the counter reads one afterwards
+cycle
+counter read during an increment        returns the value before or after
+                                        the increment (order free)
+pilot table write during pilot traffic  the datapath lookup wins, the APB
+                                        write completes later; a pilot RE
+                                        uses the old or the new value,
+                                        order free, so software writes the
+                                        table outside pilot symbols
+schedule table write                    takes effect for symbols that start
+                                        after the write completes
+PWR_SYM read while a symbol ends        the latched set is the old or the
+                                        new symbol's, never a mix
+two error sources in one cycle          both bits set
+======================================  ===================================
