@@ -1,0 +1,171 @@
+// ============================================================================
+// nkr_che_chk.sv  Bound checker for nkr_che
+// ============================================================================
+
+module nkr_che_chk #(
+    parameter int NKR_ANTENNAS = 64,
+    parameter int NKR_LAYERS   = 16,
+    parameter int NKR_PRBS     = 273
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ing_pil_valid,
+    input logic       ing_sym_start,
+    input logic       seq_pil_req,
+    input logic       che_pil_ack,
+    input logic       che_alloc_valid,
+    input logic       wst_alloc_done,
+    input logic       che_wr_valid,
+    input logic [7:0] che_wr_quad,
+    input logic       che_done_valid,
+    input logic [15:0] che_done_flags,
+    input logic [31:0] che_err,
+    input logic [15:0] che_cnt,
+    // Internal state
+    input logic [2:0] ring_used,
+    input logic [1:0] buf_busy,
+    input logic       fin_read,
+    input logic       fin_buf,
+    input logic       acc_read,
+    input logic       acc_buf
+);
+
+  `include "nkr_defs.vh"
+  `include "nkr_build.vh"
+
+  localparam logic [31:0] ERR_USED = (32'd1 << NKR_ERR_FRAMING) | (32'd1 << NKR_ERR_NO_SLOT) |
+                                     (32'd1 << NKR_ERR_EST_SAT);
+  localparam logic [15:0] CNT_USED = 16'd1 << NKR_CNT_EST_SAT;
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end else begin
+      reset_seen_q <= 1'b0;
+    end
+  end
+
+  a_reset_closed :
+  assert property (@(posedge clk) reset_seen_q |-> !che_pil_ack && !che_alloc_valid &&
+                   !che_wr_valid && !che_done_valid && che_err == '0 && che_cnt == '0);
+
+  // --------------------------------------------------------------------------
+  // Table port
+  // --------------------------------------------------------------------------
+  a_ack_requested :
+  assert property (@(posedge clk) disable iff (reset_seen_q) che_pil_ack |-> $past(seq_pil_req));
+
+  a_ack_pulse :
+  assert property (@(posedge clk) disable iff (reset_seen_q) che_pil_ack |=> !che_pil_ack);
+
+  // --------------------------------------------------------------------------
+  // Weight store
+  // --------------------------------------------------------------------------
+  // Every allocation gets one che_done, and dones leave in allocation order,
+  // so the allocations without a done never exceed the four contexts.
+  int open_allocs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_allocs <= 0;
+    end else begin
+      open_allocs <= open_allocs + int'(che_alloc_valid) - int'(che_done_valid);
+    end
+  end
+
+  a_done_allocated :
+  assert property (@(posedge clk) disable iff (reset_seen_q) che_done_valid |-> open_allocs > 0);
+
+  a_allocs_bounded :
+  assert property (@(posedge clk) disable iff (reset_seen_q) open_allocs <= 4);
+
+  a_answer_timing :
+  assert property (@(posedge clk) disable iff (reset_seen_q) wst_alloc_done |-> $past(
+      che_alloc_valid, 2
+  ));
+
+  a_quad_range :
+  assert property (@(posedge clk) disable iff (reset_seen_q) che_wr_valid |-> int'(che_wr_quad) <
+                   NKR_QUADS);
+
+  a_no_slot_invalid :
+  assert property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
+                   che_done_flags[NKR_BF_NO_SLOT] |-> che_done_flags[NKR_BF_INVALID]);
+
+  a_err_bits :
+  assert property (@(posedge clk) disable iff (reset_seen_q) (che_err & ~ERR_USED) == '0);
+
+  a_cnt_bits :
+  assert property (@(posedge clk) disable iff (reset_seen_q) (che_cnt & ~CNT_USED) == '0);
+
+  // --------------------------------------------------------------------------
+  // Contexts and buffers
+  // --------------------------------------------------------------------------
+  a_ring_bounded :
+  assert property (@(posedge clk) disable iff (reset_seen_q) ring_used <= 3'd4);
+
+  a_read_owned_buffer :
+  assert property (@(posedge clk) disable iff (reset_seen_q) fin_read |-> buf_busy[fin_buf]);
+
+  a_buffer_one_user :
+  assert property (@(posedge clk) disable iff (reset_seen_q) fin_read && acc_read |->
+                   fin_buf != acc_buf);
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_both_buffers :
+  cover property (@(posedge clk) disable iff (reset_seen_q) buf_busy == 2'b11);
+
+  c_read_while_accumulating :
+  cover property (@(posedge clk) disable iff (reset_seen_q) fin_read && acc_read);
+
+  c_truncated :
+  cover property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
+                  che_done_flags[NKR_BF_INVALID] && !che_done_flags[NKR_BF_NO_SLOT]);
+
+  c_est_sat :
+  cover property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
+                  che_done_flags[NKR_BF_EST_SAT]);
+
+  c_access_in_traffic :
+  cover property (@(posedge clk) disable iff (reset_seen_q) che_pil_ack && ing_pil_valid);
+
+  c_symbol_start :
+  cover property (@(posedge clk) disable iff (reset_seen_q) ing_sym_start && !ing_pil_valid);
+
+endmodule
+
+bind nkr_che nkr_che_chk #(
+    .NKR_ANTENNAS(NKR_ANTENNAS),
+    .NKR_LAYERS  (NKR_LAYERS),
+    .NKR_PRBS    (NKR_PRBS)
+) u_che_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ing_pil_valid  (ing_pil_valid),
+    .ing_sym_start  (ing_sym_start),
+    .seq_pil_req    (seq_pil_req),
+    .che_pil_ack    (che_pil_ack),
+    .che_alloc_valid(che_alloc_valid),
+    .wst_alloc_done (wst_alloc_done),
+    .che_wr_valid   (che_wr_valid),
+    .che_wr_quad    (8'(che_wr_quad)),
+    .che_done_valid (che_done_valid),
+    .che_done_flags (che_done_flags),
+    .che_err        (che_err),
+    .che_cnt        (che_cnt),
+    .ring_used      (u_ctrl.ring_used),
+    .buf_busy       (u_ctrl.buf_busy_q),
+    .fin_read       (u_ctrl.fin_read_f0),
+    .fin_buf        (u_ctrl.fin_buf_f0),
+    .acc_read       (u_acc.acc_read_s4),
+    .acc_buf        (u_acc.acc_buf_s4)
+);

@@ -1,0 +1,9 @@
+rtl/che/nkr_che_recip_rom.v
+rtl/che/nkr_che_divmod_rom.v
+rtl/che/nkr_che_pilot.v
+rtl/che/nkr_che_despread.v
+rtl/che/nkr_che_ctrl.v
+rtl/che/nkr_che_acc.v
+rtl/che/nkr_che_est.v
+rtl/che/nkr_che_resid.v
+rtl/che/nkr_che.v
