@@ -27,7 +27,7 @@ localparam NKR_PART_CW        = 48;   // {Q, I}
 localparam NKR_PART_FRAC      = 18;   // partial LSB is 2^-18 symbol
 localparam NKR_RESID_W        = 48;
 localparam NKR_DOF_W          = 16;
-localparam NKR_RECIP_N_W      = 25;   // che reciprocal table, round(2^24/n)
+localparam NKR_RECIP_N_W      = 24;   // fraction bits of round(2^24/n), one more for n = 1
 localparam NKR_RECIP_N_MAX    = 84;   // largest L*n_g
 
 // ----------------------------------------------------------------------------
