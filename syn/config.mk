@@ -1,0 +1,85 @@
+# ============================================================================
+# config.mk  OpenROAD flow settings for Nekkar-MIMO on ASAP7
+# ============================================================================
+# Used as DESIGN_CONFIG from the repository root. DESIGN_NAME and the build
+# parameters can be set on the make command line, for example
+#   DESIGN_NAME=nkr_top NKR_ANTENNAS=16 NKR_LAYERS=4
+
+NKR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+DESIGN_NAME  ?= nkr_top
+NKR_ANTENNAS ?= 64
+NKR_LAYERS   ?= 16
+NKR_PRBS     ?= 273
+NKR_PARAMS   ?= NKR_ANTENNAS $(NKR_ANTENNAS) NKR_LAYERS $(NKR_LAYERS) NKR_PRBS $(NKR_PRBS)
+NKR_FILELIST ?= $(NKR_ROOT)/rtl/nkr.f
+
+export PLATFORM           = asap7
+export DESIGN_NAME
+export DESIGN_NICKNAME   ?= $(DESIGN_NAME)
+export VERILOG_TOP_PARAMS = $(NKR_PARAMS)
+export SDC_FILE           = $(NKR_ROOT)/syn/nkr.sdc
+
+# Sources and include folders from the file list, nested lists expanded.
+# Paths in the lists are relative to the repository root.
+NKR_FLIST_AWK = \
+  function expand(name, line, words, count, i) { \
+    if ((getline line < name) < 0) { print "missing-file-list:" name; return } \
+    do { \
+      sub("//.*", "", line); \
+      count = split(line, words); \
+      for (i = 1; i <= count; i++) { \
+        if (words[i] == "-f") { i++; expand(root "/" words[i]) } \
+        else if (words[i] ~ /^\+incdir\+/) { sub(/^\+incdir\+/, "", words[i]); print "+" root "/" words[i] } \
+        else { print root "/" words[i] } \
+      } \
+    } while ((getline line < name) > 0); \
+    close(name) \
+  } \
+  BEGIN { expand(ARGV[1]); exit }
+
+NKR_FLIST := $(shell awk -v root=$(NKR_ROOT) '$(NKR_FLIST_AWK)' $(NKR_FILELIST))
+
+ifneq ($(filter missing-file-list:%,$(NKR_FLIST)),)
+  $(error Design file list not found: $(patsubst missing-file-list:%,%,$(filter missing-file-list:%,$(NKR_FLIST))))
+endif
+
+export VERILOG_FILES        = $(filter-out +%,$(NKR_FLIST))
+export VERILOG_INCLUDE_DIRS = $(patsubst +%,%,$(filter +%,$(NKR_FLIST)))
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export VERILOG_DEFINES    = -D NKR_ASAP7_MACROS
+export ADDER_MAP_FILE     =
+
+# RAM macros the RAM wrapper can map to. The PDK ships no GDS for them.
+NKR_MACROS ?= fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
+              fakeram7_256x32 fakeram7_256x34 fakeram_256x128 \
+              fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(NKR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(NKR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
