@@ -420,3 +420,40 @@ A single chip needs about 520 cycles. inv accepts one bundle every 80 cycles,
 faster than the 96-cycle bundle period of 2-PRB bundles, so a delay drains.
 With 1-PRB bundles the backlog waits in the store and the 2 us figure is
 stated for bundles of two or more PRBs.
+
+8. Arithmetic timing
+====================
+
+Before the stage counts were fixed, the arithmetic of the array and the Gram
+unit was synthesized alone on ASAP7 (``make synth-probe``: the stock flow
+through floorplan with ``SYNTH_ARGS = -noabc``, slow corner, 2,035 ps clock).
+The figures below are register to register and include clock-to-output and
+setup, without wire load.
+
+=============================================  ========  ========  =======
+stage                                          delay ps  slack ps  cells
+=============================================  ========  ========  =======
+18x18 multiply                                 1,288     747       2,111
+24x18 multiply                                 1,354     681       2,618
+complex MAC, four multiplies                   1,412     623       8,318
+complex MAC, 3:2 row and 44-bit accumulate     1,308     727       1,295
+44-bit accumulate alone                        597       1,438     434
+24-bit accumulate alone                        565       1,470     249
+16-to-2 carry-save stage, 40 bits              623       1,412     2,039
+40-bit final add                               625       1,410     215
+carry-save and final add in one stage          1,141     894       2,171
+=============================================  ========  ========  =======
+
+A trial placement of the same probes, not a make target, added 3 % to 19 %.
+The stage rules follow from these figures. A complex 18x18 multiply-accumulate
+takes two stages after its registered operands: the four multiplies, then the
+3:2 row with the 44-bit add. A 16-input tree of 36-bit products takes one
+stage of carry-save reduction and final add from registered products. A
+24-bit modulo-2^24 beat accumulator takes one stage. Booth encoding made the
+18x18 multiply faster (1,082 ps) at 7 % more cells and the 24x18 multiply
+slower, so it is not used.
+
+One complex MAC costs about 9,500 cells, so the Gram unit and the array
+together hold about 3.5 million cells and the full-size design is far above
+the size that routes in an hour. Place and route is therefore done on reduced
+sizes or unit by unit.
