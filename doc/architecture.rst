@@ -358,6 +358,98 @@ post merges the children's partials (``lnk_c<n>_det_*``), forwards the sum to
 the parent off the root (``post_up_*``), and at the root drives the UL AXI-S
 output. seq holds the registers, tables, counters and the APB bridge.
 
+4.9 Interface rules settled in design
+-------------------------------------
+
+The rules below complete the interfaces above and are checked by the unit
+tests and bound checkers.
+
+ing and che:
+
+* ``ing_slot_start`` pulses two cycles after the beat is accepted, and ing
+  applies the configuration from the following cycle on.
+* ``ing_pil_flags`` is complete only on the last beat of an RE.
+* A short RE is completed with zero beats right after its TLAST, and a long RE
+  ends at beat ``NKR_BEATS - 1`` with its further beats discarded up to the
+  next TLAST. Both carry FRAMING. An RE that starts while padding is still
+  being inserted (only possible above the legal rate) is dropped and counted
+  as FRAMING.
+* Data REs reach mac only when complete, each with the configuration snapshot
+  of its slot (``ing_dat_snap``), which mac passes to post as
+  ``mac_re_snap``.
+* che opens a bundle only at its first subcarrier. A FRAMING RE, or a bundle
+  cut short by another bundle or a new symbol, closes the bundle INVALID with
+  zero residual energy and degrees of freedom, and no rows are written.
+* After a core reset che clears the pilot table in 4,096 cycles. Table
+  accesses wait and lookups read zero meanwhile.
+
+Weight store:
+
+* The store starts a new generation whenever ``che_alloc_gen`` differs from
+  the newest generation, so ``che_alloc_first`` is informative only. A second
+  allocation of a bundle within one generation is refused with NO_SLOT. che
+  sends ``che_done`` for every allocation answered OK and holds the slot until
+  then.
+* The single port serves che first, then load port ld0, then a rotation of
+  load port ld1, wgen writes, wgen reads and gram reads.
+* ``ld<n>_retire`` retires the port's oldest registration. A port holds up to
+  four registrations and gets WAIT when they are full. A bundle that the
+  newest generation never allocated answers WAIT, and INVALID once the
+  generation has had no allocation for ``cfg_bundle_timeout`` cycles.
+* A find answered OK holds the slot until wgen's metadata write, which ends
+  every find. The write makes the slot valid only after ``gram_taken``.
+* The bundle timeout counts from ``che_done``.
+* The downlink pin ports are ``dl_pin_bind_*`` (context, generation, answered
+  two cycles later), ``dl_pin_unpin_*`` (context, bundle) and
+  ``dl_pin_release_*`` (context). A bundle is loaded before it is unpinned.
+
+Array and weight generation:
+
+* mac holds up to 16 complete REs in a look-ahead buffer and groups
+  consecutive REs of one generation and bundle into a run. Each run asks wgen
+  for one weight load into the free one of the two weight sets, so the first
+  load of a burst waits in the buffer and later loads are early.
+* mu for weight generation sits in its own holding set of flops, so weight
+  generation and detection interleave without touching the weight sets. A
+  bundle costs 16 + 64 array cycles of weight generation at 64 antennas.
+* The column of a row leaves the array seven cycles after the row is taken,
+  in order. ``wgen_mac_ld_done`` follows the last quad of a load by one cycle
+  and never carries WAIT.
+* mac maps the bundle flags EST_SAT, ILL_COND, NEAR_SING and WEIGHT_SAT to the
+  RE flags.
+
+The ports between mac and wgen are listed below.
+
+=======================  ==================  ======
+signal                   width               driver
+=======================  ==================  ======
+mac_wgen_ld_valid        1                   mac
+wgen_mac_ld_ready        1                   wgen
+mac_wgen_ld_gen          NKR_GEN_W           mac
+mac_wgen_ld_bundle       NKR_BUNDLE_W        mac
+mac_wgen_ld_set          1                   mac
+wgen_mac_quad_valid      1                   wgen
+wgen_mac_quad_set        1                   wgen
+wgen_mac_quad_idx        NKR_QUAD_IDX_W      wgen
+wgen_mac_quad_data       NKR_QUAD_W          wgen
+wgen_mac_meta_valid      1                   wgen
+wgen_mac_meta_set        1                   wgen
+wgen_mac_meta_data       NKR_META_W          wgen
+wgen_mac_ld_done         1                   wgen
+wgen_mac_ld_set          1                   wgen
+wgen_mac_ld_status       NKR_LD_W            wgen
+wgen_mac_mu_valid        1                   wgen
+wgen_mac_mu_row          log2(NKR_LAYERS)    wgen
+wgen_mac_mu_data         16 x 36             wgen
+wgen_mac_mu_gsh          NKR_IR_GSH_W        wgen
+wgen_mac_row_valid       1                   wgen
+mac_wgen_row_ready       1                   mac
+wgen_mac_row_data        16 x 36             wgen
+mac_wgen_col_valid       1                   mac
+mac_wgen_col_data        NKR_ROW_W           mac
+mac_wgen_col_sat         NKR_LAYERS          mac
+=======================  ==================  ======
+
 5. Weight store and bundle life cycle
 =====================================
 

@@ -1,0 +1,223 @@
+// ============================================================================
+// nkr_mac_chk.sv  Bound checker for the CMAC array
+// ============================================================================
+
+module nkr_mac_chk #(
+    parameter int NKR_ANTENNAS = 64,
+    parameter int NKR_LAYERS   = 16,
+    parameter int NKR_PRBS     = 273
+) (
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic                                                       ing_dat_valid,
+    input logic                                                       mac_dat_ready,
+    input logic [((NKR_ANTENNAS>16)?$clog2(NKR_ANTENNAS/16) : 1)-1:0] ing_dat_beat,
+    input logic                                                       ing_dat_last,
+    input logic [                                               30:0] ing_dat_tag,
+    input logic [                                               15:0] ing_dat_flags,
+    input logic                                                       mac_re_valid,
+    input logic [                                  48*NKR_LAYERS-1:0] mac_re_part,
+    input logic [                                               30:0] mac_re_tag,
+    input logic [                                               15:0] mac_re_flags,
+    input logic [                               70*NKR_LAYERS+32-1:0] mac_re_meta,
+    input logic                                                       mac_wgen_ld_valid,
+    input logic                                                       wgen_mac_ld_ready,
+    input logic [                                               18:0] mac_wgen_ld_gen,
+    input logic [                                                7:0] mac_wgen_ld_bundle,
+    input logic                                                       mac_wgen_ld_set,
+    input logic                                                       wgen_mac_quad_valid,
+    input logic                                                       wgen_mac_quad_set,
+    input logic                                                       wgen_mac_meta_valid,
+    input logic                                                       wgen_mac_meta_set,
+    input logic                                                       wgen_mac_ld_done,
+    input logic                                                       wgen_mac_ld_set,
+    input logic                                                       wgen_mac_mu_valid,
+    input logic                                                       wgen_mac_row_valid,
+    input logic                                                       mac_wgen_row_ready,
+    input logic                                                       mac_wgen_col_valid,
+    input logic                                                       dl_mac_valid,
+    input logic                                                       mac_dl_ready,
+    input logic                                                       mac_dl_valid,
+    // Internal state of the front end
+    input logic [                                                1:0] set0_state,
+    input logic [                                                1:0] set1_state,
+    input logic [                                                1:0] set0_owner,
+    input logic [                                                1:0] set1_owner,
+    input logic                                                       det_s0,
+    input logic                                                       zero_s0,
+    input logic                                                       set_s0,
+    input logic [                                                1:0] run_s0
+);
+
+  localparam int NB = NKR_ANTENNAS / 16;
+  localparam logic [1:0] SET_FREE = 2'd0;
+  localparam logic [1:0] SET_LOADING = 2'd1;
+  localparam logic [1:0] SET_READY = 2'd2;
+  localparam logic [15:0] ZERO_FLAGS = 16'h080F;
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  // reset_seen_q is high from time zero and in reset, up to the first rising
+  // edge after reset, and stands in for rst_n in the properties.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
+  a_reset_closed :
+  assert property (@(posedge clk) reset_seen_q |-> !mac_dat_ready && !mac_wgen_row_ready
+      && !mac_dl_ready && !mac_re_valid && !mac_wgen_col_valid && !mac_dl_valid
+      && !mac_wgen_ld_valid);
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+  a_load_request_held :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      mac_wgen_ld_valid && !wgen_mac_ld_ready |=> mac_wgen_ld_valid
+      && $stable(
+      mac_wgen_ld_gen
+  ) && $stable(
+      mac_wgen_ld_bundle
+  ) && $stable(
+      mac_wgen_ld_set
+  ));
+
+  // A load is only asked for into a set that no RE uses
+  a_load_into_free_set :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      mac_wgen_ld_valid |-> (mac_wgen_ld_set ? set1_state : set0_state) == SET_FREE);
+
+  a_done_for_loading_set :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      wgen_mac_ld_done |-> (wgen_mac_ld_set ? set1_state : set0_state) == SET_LOADING);
+
+  // mu must not change under a row that is already accepted
+  a_mu_not_under_row :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      wgen_mac_row_valid && mac_wgen_row_ready |-> !wgen_mac_mu_valid);
+
+  // --------------------------------------------------------------------------
+  // Weights of an RE's own run only
+  // --------------------------------------------------------------------------
+  a_beat_owns_set :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      det_s0 && !zero_s0 |-> (set_s0 ? set1_state : set0_state) == SET_READY
+      && (set_s0 ? set1_owner : set0_owner) == run_s0);
+
+  a_no_write_under_beat :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      det_s0 && !zero_s0 && wgen_mac_quad_valid |-> wgen_mac_quad_set != set_s0);
+
+  a_no_meta_under_beat :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      det_s0 && !zero_s0 && wgen_mac_meta_valid |-> wgen_mac_meta_set != set_s0);
+
+  a_zero_result :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      mac_re_valid && (mac_re_flags & ZERO_FLAGS) != 16'd0 |-> mac_re_part == '0
+      && mac_re_meta == '0);
+
+  // --------------------------------------------------------------------------
+  // Input framing and one result per RE, in order
+  // --------------------------------------------------------------------------
+  int          beat_count;
+  logic [30:0] tag_q      [$];
+  logic [30:0] tag_head;
+  int          tag_size;
+  int          row_count;
+  int          dl_count;
+  bit          framing_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q.delete();
+      beat_count <= 0;
+      row_count  <= 0;
+      dl_count   <= 0;
+      framing_ok <= 1'b1;
+      tag_size   <= 0;
+      tag_head   <= '0;
+    end else begin
+      framing_ok <= 1'b1;
+      if (ing_dat_valid && mac_dat_ready) begin
+        framing_ok <= int'(ing_dat_beat) == beat_count && ing_dat_last == (beat_count == NB - 1);
+        beat_count <= ing_dat_last ? 0 : beat_count + 1;
+        if (ing_dat_last) tag_q.push_back(ing_dat_tag);
+      end
+      if (mac_re_valid && tag_q.size() != 0) void'(tag_q.pop_front());
+      row_count <= row_count + int'(wgen_mac_row_valid && mac_wgen_row_ready) - int'(mac_wgen_col_valid);
+      dl_count <= dl_count + int'(dl_mac_valid && mac_dl_ready) - int'(mac_dl_valid);
+      tag_size <= tag_q.size();
+      tag_head <= (tag_q.size() != 0) ? tag_q[0] : '0;
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (reset_seen_q) framing_ok);
+
+  a_result_has_re :
+  assert property (@(posedge clk) disable iff (reset_seen_q) mac_re_valid |-> tag_size != 0);
+
+  a_result_in_order :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      mac_re_valid && tag_size != 0 |-> mac_re_tag == tag_head);
+
+  a_column_per_row :
+  assert property (@(posedge clk) disable iff (reset_seen_q) row_count >= 0);
+
+  a_precode_per_beat :
+  assert property (@(posedge clk) disable iff (reset_seen_q) dl_count >= 0);
+
+endmodule
+
+bind nkr_mac nkr_mac_chk #(
+    .NKR_ANTENNAS(NKR_ANTENNAS),
+    .NKR_LAYERS  (NKR_LAYERS),
+    .NKR_PRBS    (NKR_PRBS)
+) u_mac_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ing_dat_valid      (ing_dat_valid),
+    .mac_dat_ready      (mac_dat_ready),
+    .ing_dat_beat       (ing_dat_beat),
+    .ing_dat_last       (ing_dat_last),
+    .ing_dat_tag        (ing_dat_tag),
+    .ing_dat_flags      (ing_dat_flags),
+    .mac_re_valid       (mac_re_valid),
+    .mac_re_part        (mac_re_part),
+    .mac_re_tag         (mac_re_tag),
+    .mac_re_flags       (mac_re_flags),
+    .mac_re_meta        (mac_re_meta),
+    .mac_wgen_ld_valid  (mac_wgen_ld_valid),
+    .wgen_mac_ld_ready  (wgen_mac_ld_ready),
+    .mac_wgen_ld_gen    (mac_wgen_ld_gen),
+    .mac_wgen_ld_bundle (mac_wgen_ld_bundle),
+    .mac_wgen_ld_set    (mac_wgen_ld_set),
+    .wgen_mac_quad_valid(wgen_mac_quad_valid),
+    .wgen_mac_quad_set  (wgen_mac_quad_set),
+    .wgen_mac_meta_valid(wgen_mac_meta_valid),
+    .wgen_mac_meta_set  (wgen_mac_meta_set),
+    .wgen_mac_ld_done   (wgen_mac_ld_done),
+    .wgen_mac_ld_set    (wgen_mac_ld_set),
+    .wgen_mac_mu_valid  (wgen_mac_mu_valid),
+    .wgen_mac_row_valid (wgen_mac_row_valid),
+    .mac_wgen_row_ready (mac_wgen_row_ready),
+    .mac_wgen_col_valid (mac_wgen_col_valid),
+    .dl_mac_valid       (dl_mac_valid),
+    .mac_dl_ready       (mac_dl_ready),
+    .mac_dl_valid       (mac_dl_valid),
+    .set0_state         (u_front.mac_state_q[0]),
+    .set1_state         (u_front.mac_state_q[1]),
+    .set0_owner         (u_front.mac_owner_q[0]),
+    .set1_owner         (u_front.mac_owner_q[1]),
+    .det_s0             (u_front.mac_det_s0),
+    .zero_s0            (u_front.mac_zero_s0),
+    .set_s0             (u_front.mac_set_s0),
+    .run_s0             (u_front.mac_run_s0)
+);

@@ -1,0 +1,427 @@
+// ============================================================================
+// nkr_mac_front.v  RE buffer, bundle runs, weight sets and issue
+// ============================================================================
+
+module nkr_mac_front #(
+    parameter NKR_ANTENNAS = 64,
+    parameter NKR_LAYERS   = 16,
+    parameter NKR_PRBS     = 273
+) (
+    clk,
+    rst_n,
+    ing_dat_valid,
+    mac_dat_ready,
+    ing_dat_data,
+    ing_dat_beat,
+    ing_dat_last,
+    ing_dat_tag,
+    ing_dat_bundle,
+    ing_dat_gen,
+    ing_dat_flags,
+    ing_dat_snap,
+    mac_wgen_ld_valid,
+    wgen_mac_ld_ready,
+    mac_wgen_ld_gen,
+    mac_wgen_ld_bundle,
+    mac_wgen_ld_set,
+    wgen_mac_ld_done,
+    wgen_mac_ld_set,
+    wgen_mac_ld_status,
+    wgen_mac_row_valid,
+    mac_wgen_row_ready,
+    wgen_mac_row_data,
+    dl_mac_valid,
+    mac_dl_ready,
+    dl_mac_beat,
+    dl_mac_set,
+    dl_mac_sym,
+    dl_mac_user,
+    mac_release_valid,
+    mac_release_run,
+    mac_det_s0,
+    mac_gen_s0,
+    mac_dl_s0,
+    mac_beat_s0,
+    mac_set_s0,
+    mac_zero_s0,
+    mac_first_s0,
+    mac_last_s0,
+    mac_start_s0,
+    mac_run_s0,
+    mac_status_s0,
+    mac_info_s0,
+    mac_user_s0,
+    mac_op_s0
+);
+
+  `include "nkr_defs.vh"
+  `include "nkr_build.vh"
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  // The RE buffer holds 16 REs. Its depth is the look-ahead that hides a
+  // weight load behind the REs in front of it.
+  localparam MAC_BUF_RES = 16;
+  localparam MAC_BUF_DEPTH = MAC_BUF_RES * NKR_BEATS;
+  localparam MAC_BUF_ADDR_W = $clog2(MAC_BUF_DEPTH);
+  localparam MAC_RE_ADDR_W = $clog2(MAC_BUF_RES);
+  localparam MAC_RUN_W = 2;
+  localparam MAC_INFO_W = NKR_SNAP_W + NKR_TAG_W + NKR_GEN_W + NKR_BUNDLE_W + NKR_FLAG_W;
+  localparam MAC_SIDE_W = MAC_INFO_W + 2 + MAC_RUN_W;
+  localparam MAC_KEY_W = NKR_GEN_W + NKR_BUNDLE_W;
+  localparam MAC_LOAD_W = MAC_KEY_W + MAC_RUN_W;
+  localparam MAC_OP_W = NKR_EST_W;
+  localparam MAC_OPS_W = NKR_LANES * NKR_WORD_W;
+  localparam MAC_USER_W = NKR_DL_OUT_USER_W;
+
+  // Weight set states
+  localparam [1:0] SET_FREE = 2'd0;
+  localparam [1:0] SET_LOADING = 2'd1;
+  localparam [1:0] SET_READY = 2'd2;
+
+  // Flags that leave an RE without weights
+  localparam [NKR_FLAG_W-1:0] NOLOAD_MASK = (1 << NKR_FL_NO_WEIGHTS) | (1 << NKR_FL_FRAMING)
+      | (1 << NKR_FL_RANGE);
+
+  localparam [NKR_BEAT_IDX_W-1:0] BEAT_ZERO = 0;
+  localparam [NKR_BEAT_IDX_W-1:0] BEAT_ONE = 1;
+  localparam integer BEATS_LESS_ONE = NKR_BEATS - 1;
+  localparam [NKR_BEAT_IDX_W-1:0] BEAT_LAST = BEATS_LESS_ONE[NKR_BEAT_IDX_W-1:0];
+  localparam [MAC_RUN_W-1:0] RUN_ONE = 1;
+
+  input clk;
+  input rst_n;
+  input ing_dat_valid;
+  output mac_dat_ready;
+  input [NKR_BEAT_W-1:0] ing_dat_data;
+  input [NKR_BEAT_IDX_W-1:0] ing_dat_beat;
+  input ing_dat_last;
+  input [NKR_TAG_W-1:0] ing_dat_tag;
+  input [NKR_BUNDLE_W-1:0] ing_dat_bundle;
+  input [NKR_GEN_W-1:0] ing_dat_gen;
+  input [NKR_FLAG_W-1:0] ing_dat_flags;
+  input [NKR_SNAP_W-1:0] ing_dat_snap;
+  output mac_wgen_ld_valid;
+  input wgen_mac_ld_ready;
+  output [NKR_GEN_W-1:0] mac_wgen_ld_gen;
+  output [NKR_BUNDLE_W-1:0] mac_wgen_ld_bundle;
+  output mac_wgen_ld_set;
+  input wgen_mac_ld_done;
+  input wgen_mac_ld_set;
+  input [NKR_LD_W-1:0] wgen_mac_ld_status;
+  input wgen_mac_row_valid;
+  output mac_wgen_row_ready;
+  input [MAC_OPS_W-1:0] wgen_mac_row_data;
+  input dl_mac_valid;
+  output mac_dl_ready;
+  input [NKR_BEAT_IDX_W-1:0] dl_mac_beat;
+  input dl_mac_set;
+  input [MAC_OPS_W-1:0] dl_mac_sym;
+  input [MAC_USER_W-1:0] dl_mac_user;
+  input mac_release_valid;
+  input [MAC_RUN_W-1:0] mac_release_run;
+  output reg mac_det_s0;
+  output reg mac_gen_s0;
+  output reg mac_dl_s0;
+  output reg [NKR_BEAT_IDX_W-1:0] mac_beat_s0;
+  output reg mac_set_s0;
+  output reg mac_zero_s0;
+  output reg mac_first_s0;
+  output reg mac_last_s0;
+  output reg mac_start_s0;
+  output reg [MAC_RUN_W-1:0] mac_run_s0;
+  output reg [NKR_LD_W-1:0] mac_status_s0;
+  output reg [MAC_INFO_W-1:0] mac_info_s0;
+  output reg [MAC_USER_W-1:0] mac_user_s0;
+  output reg [MAC_OPS_W-1:0] mac_op_s0;
+
+  // --------------------------------------------------------------------------
+  // RE intake
+  // --------------------------------------------------------------------------
+  wire mac_data_wr_ready;
+  wire mac_side_wr_ready;
+  wire mac_run_wr_ready;
+  wire mac_in_fire = ing_dat_valid && mac_dat_ready;
+  wire mac_in_first = ing_dat_beat == BEAT_ZERO;
+
+  reg [NKR_SNAP_W-1:0] mac_in_snap_q;
+  reg [NKR_TAG_W-1:0] mac_in_tag_q;
+  reg [NKR_GEN_W-1:0] mac_in_gen_q;
+  reg [NKR_BUNDLE_W-1:0] mac_in_bundle_q;
+  reg [NKR_FLAG_W-1:0] mac_in_flags_q;
+
+  // The RE keeps the tag of its first beat and every flag of any beat
+  wire [NKR_SNAP_W-1:0] mac_re_snap = mac_in_first ? ing_dat_snap : mac_in_snap_q;
+  wire [NKR_TAG_W-1:0] mac_re_tag = mac_in_first ? ing_dat_tag : mac_in_tag_q;
+  wire [NKR_GEN_W-1:0] mac_re_gen = mac_in_first ? ing_dat_gen : mac_in_gen_q;
+  wire [NKR_BUNDLE_W-1:0] mac_re_bundle = mac_in_first ? ing_dat_bundle : mac_in_bundle_q;
+  wire [NKR_FLAG_W-1:0] mac_in_flags = mac_in_first ? {NKR_FLAG_W{1'b0}} : mac_in_flags_q;
+  wire [NKR_FLAG_W-1:0] mac_re_flags = mac_in_flags | ing_dat_flags;
+
+  always @(posedge clk) begin
+    if (mac_in_fire) begin
+      mac_in_snap_q   <= mac_re_snap;
+      mac_in_tag_q    <= mac_re_tag;
+      mac_in_gen_q    <= mac_re_gen;
+      mac_in_bundle_q <= mac_re_bundle;
+      mac_in_flags_q  <= mac_re_flags;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bundle runs
+  // --------------------------------------------------------------------------
+  // A run is a sequence of REs that need the weights of one (generation,
+  // bundle). REs without weights do not break a run. Runs alternate between
+  // the two weight sets, set = run[0].
+  function [MAC_RUN_W-1:0] mac_new_run_id;
+    input [MAC_RUN_W-1:0] run;
+    input step;
+    begin
+      mac_new_run_id = step ? run + RUN_ONE : run;
+    end
+  endfunction
+
+  reg mac_key_valid_q;
+  reg [MAC_KEY_W-1:0] mac_key_q;
+  reg [MAC_RUN_W-1:0] mac_run_q;
+
+  wire [MAC_KEY_W-1:0] mac_re_key = {mac_re_gen, mac_re_bundle};
+  wire mac_re_noload = |(mac_re_flags & NOLOAD_MASK);
+  wire mac_re_new_run = !mac_re_noload && (!mac_key_valid_q || mac_re_key != mac_key_q);
+  wire [MAC_RUN_W-1:0] mac_re_run = mac_new_run_id(mac_run_q, mac_re_new_run);
+  wire mac_re_done = mac_in_fire && ing_dat_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_key_valid_q <= 1'b0;
+      mac_key_q       <= {MAC_KEY_W{1'b0}};
+      mac_run_q       <= {MAC_RUN_W{1'b0}};
+    end else if (mac_re_done && mac_re_new_run) begin
+      mac_key_valid_q <= 1'b1;
+      mac_key_q       <= mac_re_key;
+      mac_run_q       <= mac_re_run;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // RE buffer: beats in a RAM FIFO, one side entry per complete RE
+  // --------------------------------------------------------------------------
+  wire                    mac_data_rd_valid;
+  wire                    mac_data_pop;
+  wire [  NKR_BEAT_W-1:0] mac_data_head;
+
+  // The levels are not needed, because the ready flags gate the input
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MAC_BUF_ADDR_W:0] mac_data_count;
+  wire [ MAC_RE_ADDR_W:0] mac_side_count;
+  wire [ MAC_RE_ADDR_W:0] mac_load_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mac_dat_ready = mac_data_wr_ready && mac_side_wr_ready && mac_run_wr_ready;
+
+  nkr_fifo_ram #(
+      .WIDTH (NKR_BEAT_W),
+      .DEPTH (MAC_BUF_DEPTH),
+      .ADDR_W(MAC_BUF_ADDR_W)
+  ) u_data_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(mac_in_fire),
+      .wr_ready(mac_data_wr_ready),
+      .wr_data (ing_dat_data),
+      .rd_valid(mac_data_rd_valid),
+      .rd_ready(mac_data_pop),
+      .rd_data (mac_data_head),
+      .count   (mac_data_count)
+  );
+
+  wire                  mac_side_rd_valid;
+  wire                  mac_side_pop;
+  wire [MAC_SIDE_W-1:0] mac_side_head;
+
+  nkr_fifo #(
+      .WIDTH (MAC_SIDE_W),
+      .DEPTH (MAC_BUF_RES),
+      .ADDR_W(MAC_RE_ADDR_W)
+  ) u_side_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(mac_re_done),
+      .wr_ready(mac_side_wr_ready),
+      .wr_data({
+        mac_re_snap,
+        mac_re_tag,
+        mac_re_gen,
+        mac_re_bundle,
+        mac_re_flags,
+        mac_re_noload,
+        mac_re_new_run,
+        mac_re_run
+      }),
+      .rd_valid(mac_side_rd_valid),
+      .rd_ready(mac_side_pop),
+      .rd_data(mac_side_head),
+      .count(mac_side_count)
+  );
+
+  wire [MAC_INFO_W-1:0] mac_head_info = mac_side_head[MAC_SIDE_W-1:MAC_RUN_W+2];
+  wire                  mac_head_noload = mac_side_head[MAC_RUN_W+1];
+  wire                  mac_head_start = mac_side_head[MAC_RUN_W];
+  wire [ MAC_RUN_W-1:0] mac_head_run = mac_side_head[MAC_RUN_W-1:0];
+  wire                  mac_head_set = mac_head_run[0];
+
+  // --------------------------------------------------------------------------
+  // Load requests, one per run, in order
+  // --------------------------------------------------------------------------
+  wire                  mac_load_rd_valid;
+  wire [MAC_LOAD_W-1:0] mac_load_head;
+  wire                  mac_load_pop;
+
+  nkr_fifo #(
+      .WIDTH (MAC_LOAD_W),
+      .DEPTH (MAC_BUF_RES),
+      .ADDR_W(MAC_RE_ADDR_W)
+  ) u_load_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(mac_re_done && mac_re_new_run),
+      .wr_ready(mac_run_wr_ready),
+      .wr_data ({mac_re_key, mac_re_run}),
+      .rd_valid(mac_load_rd_valid),
+      .rd_ready(mac_load_pop),
+      .rd_data (mac_load_head),
+      .count   (mac_load_count)
+  );
+
+  wire [MAC_RUN_W-1:0] mac_load_run = mac_load_head[MAC_RUN_W-1:0];
+  wire                 mac_load_set = mac_load_run[0];
+
+  // --------------------------------------------------------------------------
+  // Weight set states
+  // --------------------------------------------------------------------------
+  reg  [          1:0] mac_state_q                                 [0:1];
+  reg  [MAC_RUN_W-1:0] mac_owner_q                                 [0:1];
+  reg  [ NKR_LD_W-1:0] mac_status_q                                [0:1];
+
+  // A set is loaded once the run before it has left it
+  assign mac_wgen_ld_valid  = mac_load_rd_valid && mac_state_q[mac_load_set] == SET_FREE;
+  assign mac_wgen_ld_gen    = mac_load_head[MAC_LOAD_W-1:MAC_RUN_W+NKR_BUNDLE_W];
+  assign mac_wgen_ld_bundle = mac_load_head[MAC_RUN_W+NKR_BUNDLE_W-1:MAC_RUN_W];
+  assign mac_wgen_ld_set    = mac_load_set;
+  assign mac_load_pop       = mac_wgen_ld_valid && wgen_mac_ld_ready;
+
+  // The first RE of run r at the output releases the set of run r-1
+  wire                    mac_release_set = !mac_release_run[0];
+  wire    [MAC_RUN_W-1:0] mac_release_owner = mac_release_run - RUN_ONE;
+
+  integer                 set_idx;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (set_idx = 0; set_idx < 2; set_idx = set_idx + 1) begin
+        mac_state_q[set_idx]  <= SET_FREE;
+        mac_owner_q[set_idx]  <= {MAC_RUN_W{1'b0}};
+        mac_status_q[set_idx] <= NKR_LD_OK;
+      end
+    end else begin
+      if (mac_load_pop) begin
+        mac_state_q[mac_load_set] <= SET_LOADING;
+        mac_owner_q[mac_load_set] <= mac_load_run;
+      end
+      if (wgen_mac_ld_done && mac_state_q[wgen_mac_ld_set] == SET_LOADING) begin
+        mac_state_q[wgen_mac_ld_set]  <= SET_READY;
+        mac_status_q[wgen_mac_ld_set] <= wgen_mac_ld_status;
+      end
+      if (mac_release_valid && mac_state_q[mac_release_set] == SET_READY
+          && mac_owner_q[mac_release_set] == mac_release_owner) begin
+        mac_state_q[mac_release_set] <= SET_FREE;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Issue: detection beat, else weight-generation row, else precoding beat
+  // --------------------------------------------------------------------------
+  reg mac_up_q;
+  reg [NKR_BEAT_IDX_W-1:0] mac_beat_q;
+
+  wire mac_head_weights = mac_head_noload
+      || (mac_state_q[mac_head_set] == SET_READY && mac_owner_q[mac_head_set] == mac_head_run);
+  wire mac_det_go = mac_side_rd_valid && mac_data_rd_valid && mac_head_weights;
+  wire mac_re_end = mac_beat_q == BEAT_LAST;
+  wire mac_gen_go = mac_up_q && !mac_det_go && wgen_mac_row_valid;
+  wire mac_dl_go = mac_up_q && !mac_det_go && !wgen_mac_row_valid && dl_mac_valid;
+  wire [NKR_LD_W-1:0] mac_head_status = mac_head_noload ? NKR_LD_OK : mac_status_q[mac_head_set];
+
+  assign mac_data_pop       = mac_det_go;
+  assign mac_side_pop       = mac_det_go && mac_re_end;
+  assign mac_wgen_row_ready = mac_up_q && !mac_det_go;
+  assign mac_dl_ready       = mac_up_q && !mac_det_go && !wgen_mac_row_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_up_q   <= 1'b0;
+      mac_beat_q <= BEAT_ZERO;
+    end else begin
+      mac_up_q <= 1'b1;
+      if (mac_det_go) begin
+        mac_beat_q <= mac_re_end ? BEAT_ZERO : mac_beat_q + BEAT_ONE;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage s0
+  // --------------------------------------------------------------------------
+  reg [MAC_OPS_W-1:0] mac_det_ops;
+  integer lane_idx;
+
+  always @(*) begin
+    for (lane_idx = 0; lane_idx < NKR_LANES; lane_idx = lane_idx + 1) begin
+      mac_det_ops[lane_idx*NKR_WORD_W+:NKR_WORD_W] = {
+        {(MAC_OP_W - NKR_SAMPLE_W) {mac_data_head[lane_idx*NKR_CSAMPLE_W+NKR_CSAMPLE_W-1]}},
+        mac_data_head[lane_idx*NKR_CSAMPLE_W+NKR_SAMPLE_W+:NKR_SAMPLE_W],
+        {(MAC_OP_W - NKR_SAMPLE_W) {mac_data_head[lane_idx*NKR_CSAMPLE_W+NKR_SAMPLE_W-1]}},
+        mac_data_head[lane_idx*NKR_CSAMPLE_W+:NKR_SAMPLE_W]
+      };
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_det_s0 <= 1'b0;
+      mac_gen_s0 <= 1'b0;
+      mac_dl_s0  <= 1'b0;
+    end else begin
+      mac_det_s0 <= mac_det_go;
+      mac_gen_s0 <= mac_gen_go;
+      mac_dl_s0  <= mac_dl_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mac_det_go) begin
+      mac_op_s0     <= mac_det_ops;
+      mac_beat_s0   <= mac_beat_q;
+      mac_set_s0    <= mac_head_set;
+      mac_zero_s0   <= mac_head_noload || mac_status_q[mac_head_set] != NKR_LD_OK;
+      mac_first_s0  <= mac_beat_q == BEAT_ZERO;
+      mac_last_s0   <= mac_re_end;
+      mac_start_s0  <= mac_head_start;
+      mac_run_s0    <= mac_head_run;
+      mac_status_s0 <= mac_head_status;
+      mac_info_s0   <= mac_head_info;
+    end else if (mac_gen_go) begin
+      mac_op_s0   <= wgen_mac_row_data;
+      mac_zero_s0 <= 1'b0;
+    end else if (mac_dl_go) begin
+      mac_op_s0   <= dl_mac_sym;
+      mac_beat_s0 <= dl_mac_beat;
+      mac_set_s0  <= dl_mac_set;
+      mac_zero_s0 <= 1'b0;
+      mac_user_s0 <= dl_mac_user;
+    end
+  end
+
+endmodule
