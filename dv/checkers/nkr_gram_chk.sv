@@ -1,0 +1,235 @@
+// ============================================================================
+// nkr_gram_chk.sv  Bound checker for the Gram unit
+// ============================================================================
+
+module nkr_gram_chk #(
+    parameter int NKR_ANTENNAS = 64,
+    parameter int NKR_LAYERS   = 16,
+    parameter int NKR_PRBS     = 273
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         cfg_root,
+    input logic         che_done_valid,
+    input logic         queue_wr_ready,
+    input logic         gram_rd_req,
+    input logic [  7:0] gram_rd_slot,
+    input logic [  7:0] gram_rd_quad,
+    input logic         wst_gram_rd_gnt,
+    input logic         wst_gram_rd_valid,
+    input logic         gram_taken_valid,
+    input logic         shadow_load,
+    input logic         drain_valid,
+    input logic         lnk_c0_gram_valid,
+    input logic         lnk_c0_gram_last,
+    input logic [255:0] lnk_c0_gram_data,
+    input logic         gram_c0_ready,
+    input logic         lnk_c1_gram_valid,
+    input logic         lnk_c1_gram_last,
+    input logic [255:0] lnk_c1_gram_data,
+    input logic         gram_c1_ready,
+    input logic         gram_inv_valid,
+    input logic [255:0] gram_inv_data,
+    input logic         gram_inv_last,
+    input logic         inv_gram_ready,
+    input logic         gram_up_valid,
+    input logic [255:0] gram_up_data,
+    input logic         gram_up_last,
+    input logic         lnk_up_gram_ready,
+    input logic [  3:0] merge_open,
+    input logic [ 31:0] gram_err,
+    input logic [ 15:0] gram_cnt
+);
+
+  localparam int ENTRIES = NKR_LAYERS * (NKR_LAYERS + 1) / 2;
+  localparam int GB_BEATS = (2 * ENTRIES + 4) / 5;
+  localparam logic [31:0] ERR_USED = (32'd1 << 6) | (32'd1 << 7) | (32'd1 << 17) | (32'd1 << 21);
+  localparam logic [15:0] CNT_USED = 16'd1 << 7;
+
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end else begin
+      reset_seen_q <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output frames
+  // --------------------------------------------------------------------------
+  // One stream carries a frame at a time: a tag beat, then GB_BEATS body
+  // beats with last on the final one. Tags leave in bundle order.
+  logic         out_valid;
+  logic         out_ready;
+  logic [255:0] out_data;
+  logic         out_last;
+  int           out_beat;
+  logic         prev_valid;
+  logic [ 26:0] prev_key;
+
+  assign out_valid = cfg_root ? gram_inv_valid : gram_up_valid;
+  assign out_ready = cfg_root ? inv_gram_ready : lnk_up_gram_ready;
+  assign out_data  = cfg_root ? gram_inv_data : gram_up_data;
+  assign out_last  = cfg_root ? gram_inv_last : gram_up_last;
+
+  function automatic bit key_older(logic [26:0] a, logic [26:0] b);
+    logic [9:0] sfn_diff = a[26:17] - b[26:17];
+    if (sfn_diff != 10'd0) return sfn_diff[9];
+    return a[16:0] < b[16:0];
+  endfunction
+
+  wire [26:0] out_key = {out_data[18:0], out_data[26:19]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_beat   <= 0;
+      prev_valid <= 1'b0;
+    end else if (out_valid && out_ready) begin
+      if (out_beat == 0) begin
+        prev_valid <= 1'b1;
+        prev_key   <= out_key;
+      end
+      out_beat <= out_last ? 0 : out_beat + 1;
+    end
+  end
+
+  a_out_last_place :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      out_valid |-> out_last == (out_beat == GB_BEATS));
+
+  a_out_order :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      out_valid && out_beat == 0 && prev_valid |-> key_older(
+      prev_key, out_key
+  ));
+
+  a_out_held :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ) && $stable(
+      out_last
+  ));
+
+  a_out_one_port :
+  assert property (@(posedge clk) disable iff (reset_seen_q) !(gram_inv_valid && gram_up_valid));
+
+  // --------------------------------------------------------------------------
+  // Store reads
+  // --------------------------------------------------------------------------
+  int reads_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_out <= 0;
+    end else begin
+      reads_out <= reads_out + int'(gram_rd_req && wst_gram_rd_gnt) - int'(wst_gram_rd_valid);
+    end
+  end
+
+  a_read_held :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      gram_rd_req && !wst_gram_rd_gnt |=> gram_rd_req && $stable(
+      gram_rd_slot
+  ) && $stable(
+      gram_rd_quad
+  ));
+
+  a_one_read_in_flight :
+  assert property (@(posedge clk) disable iff (reset_seen_q) reads_out <= 1 &&
+      (!gram_rd_req || reads_out == 0));
+
+  // --------------------------------------------------------------------------
+  // Queue and shadow
+  // --------------------------------------------------------------------------
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (reset_seen_q) che_done_valid |-> queue_wr_ready);
+
+  // The reader starts a bundle only if the shadow has drained by the time
+  // its last row arrives
+  a_shadow_free :
+  assert property (@(posedge clk) disable iff (reset_seen_q) shadow_load |-> !drain_valid);
+
+  // --------------------------------------------------------------------------
+  // Child streams
+  // --------------------------------------------------------------------------
+  a_c0_held :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      lnk_c0_gram_valid && !gram_c0_ready |=> lnk_c0_gram_valid && $stable(
+      lnk_c0_gram_data
+  ) && $stable(
+      lnk_c0_gram_last
+  ));
+
+  a_c1_held :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      lnk_c1_gram_valid && !gram_c1_ready |=> lnk_c1_gram_valid && $stable(
+      lnk_c1_gram_data
+  ) && $stable(
+      lnk_c1_gram_last
+  ));
+
+  a_err_bits :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      (gram_err & ~ERR_USED) == '0 && (gram_cnt & ~CNT_USED) == '0);
+
+  a_reset_quiet :
+  assert property (@(posedge clk) reset_seen_q |-> !gram_rd_req && !gram_c0_ready &&
+      !gram_c1_ready && !gram_inv_valid && !gram_up_valid && !gram_taken_valid);
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_merge_full :
+  cover property (@(posedge clk) disable iff (reset_seen_q) merge_open == 4'hF);
+
+  c_child_timeout :
+  cover property (@(posedge clk) disable iff (reset_seen_q) gram_err[6]);
+
+  c_stale :
+  cover property (@(posedge clk) disable iff (reset_seen_q) gram_cnt[7]);
+
+endmodule
+
+bind nkr_gram nkr_gram_chk #(
+    .NKR_ANTENNAS(NKR_ANTENNAS),
+    .NKR_LAYERS  (NKR_LAYERS),
+    .NKR_PRBS    (NKR_PRBS)
+) u_gram_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .cfg_root         (cfg_root),
+    .che_done_valid   (che_done_valid),
+    .queue_wr_ready   (gram_q_wr_ready),
+    .gram_rd_req      (gram_rd_req),
+    .gram_rd_slot     (8'(gram_rd_slot)),
+    .gram_rd_quad     (8'(gram_rd_quad)),
+    .wst_gram_rd_gnt  (wst_gram_rd_gnt),
+    .wst_gram_rd_valid(wst_gram_rd_valid),
+    .gram_taken_valid (gram_taken_valid),
+    .shadow_load      (gram_shadow_load),
+    .drain_valid      (gram_drain_valid),
+    .lnk_c0_gram_valid(lnk_c0_gram_valid),
+    .lnk_c0_gram_last (lnk_c0_gram_last),
+    .lnk_c0_gram_data (lnk_c0_gram_data),
+    .gram_c0_ready    (gram_c0_ready),
+    .lnk_c1_gram_valid(lnk_c1_gram_valid),
+    .lnk_c1_gram_last (lnk_c1_gram_last),
+    .lnk_c1_gram_data (lnk_c1_gram_data),
+    .gram_c1_ready    (gram_c1_ready),
+    .gram_inv_valid   (gram_inv_valid),
+    .gram_inv_data    (gram_inv_data),
+    .gram_inv_last    (gram_inv_last),
+    .inv_gram_ready   (inv_gram_ready),
+    .gram_up_valid    (gram_up_valid),
+    .gram_up_data     (gram_up_data),
+    .gram_up_last     (gram_up_last),
+    .lnk_up_gram_ready(lnk_up_gram_ready),
+    .merge_open       (u_merge.gram_open_q),
+    .gram_err         (gram_err),
+    .gram_cnt         (gram_cnt)
+);

@@ -1,0 +1,237 @@
+// ============================================================================
+// nkr_gram_mac.v  Gram accumulation, one antenna row a cycle
+// ============================================================================
+
+module nkr_gram_mac #(
+    parameter NKR_ANTENNAS = 64,
+    parameter NKR_LAYERS   = 16,
+    parameter NKR_PRBS     = 273
+) (
+    clk,
+    rst_n,
+    row_valid,
+    row_data,
+    row_first,
+    row_last,
+    row_entry,
+    shadow_load,
+    shadow_left,
+    drain_valid,
+    drain_entry,
+    drain_beat,
+    drain_data,
+    drain_last
+);
+
+  `include "nkr_defs.vh"
+  `include "nkr_build.vh"
+
+  localparam GRAM_ENT_W = 2;
+  localparam GRAM_BODY_W = NKR_GB_PER_BEAT * NKR_GRAM_W;
+  localparam GRAM_BEAT_W = (NKR_GB_BEATS > 1) ? $clog2(NKR_GB_BEATS) : 1;
+  localparam GRAM_LEFT_W = GRAM_BEAT_W + 1;
+  localparam GRAM_SCALARS = 2 * NKR_ENTRIES;
+  localparam GRAM_SHADOW_W = NKR_GB_BEATS * GRAM_BODY_W;
+  localparam GRAM_PROD_W = 2 * NKR_EST_W;
+
+  input clk;
+  input rst_n;
+  input row_valid;
+  input [NKR_ROW_W-1:0] row_data;
+  input row_first;
+  input row_last;
+  input [GRAM_ENT_W-1:0] row_entry;
+  output shadow_load;
+  output [GRAM_LEFT_W-1:0] shadow_left;
+  output drain_valid;
+  output [GRAM_ENT_W-1:0] drain_entry;
+  output [GRAM_BEAT_W-1:0] drain_beat;
+  output [GRAM_BODY_W-1:0] drain_data;
+  output drain_last;
+
+  localparam integer GRAM_LEFT_FULL_I = NKR_GB_BEATS;
+  localparam [GRAM_LEFT_W-1:0] GRAM_LEFT_FULL = GRAM_LEFT_FULL_I[GRAM_LEFT_W-1:0];
+  localparam [GRAM_LEFT_W-1:0] GRAM_LEFT_ONE = 1;
+  localparam [GRAM_BEAT_W-1:0] GRAM_BEAT_ONE = 1;
+
+  // ==========================================================================
+  // Row register
+  // ==========================================================================
+  reg                  gram_v_s1;
+  reg                  gram_first_s1;
+  reg                  gram_last_s1;
+  reg [GRAM_ENT_W-1:0] gram_entry_s1;
+  reg [ NKR_ROW_W-1:0] gram_row_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_v_s1     <= 1'b0;
+      gram_first_s1 <= 1'b0;
+      gram_last_s1  <= 1'b0;
+      gram_entry_s1 <= {GRAM_ENT_W{1'b0}};
+    end else begin
+      gram_v_s1     <= row_valid;
+      gram_first_s1 <= row_valid && row_first;
+      gram_last_s1  <= row_valid && row_last;
+      if (row_valid) begin
+        gram_entry_s1 <= row_entry;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row_valid) begin
+      gram_row_s1 <= row_data;
+    end
+  end
+
+  // Control along the products stage
+  reg                  gram_v_s2;
+  reg                  gram_first_s2;
+  reg                  gram_last_s2;
+  reg [GRAM_ENT_W-1:0] gram_entry_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_v_s2     <= 1'b0;
+      gram_first_s2 <= 1'b0;
+      gram_last_s2  <= 1'b0;
+      gram_entry_s2 <= {GRAM_ENT_W{1'b0}};
+    end else begin
+      gram_v_s2     <= gram_v_s1;
+      gram_first_s2 <= gram_first_s1;
+      gram_last_s2  <= gram_last_s1;
+      if (gram_v_s1) begin
+        gram_entry_s2 <= gram_entry_s1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Complex MACs
+  // ==========================================================================
+  // Entry n(i,j) of the upper triangle takes conj(h_i) * h_j: the four
+  // products are registered, then added to the sum with one carry-save
+  // stage and one carry-propagate add. The first row of a bundle replaces
+  // the sum, so bundles follow each other without a clearing cycle.
+  wire [GRAM_SHADOW_W-1:0] gram_sum_next;
+
+  genvar i;
+  genvar j;
+
+  generate
+    for (i = 0; i < NKR_LAYERS; i = i + 1) begin : g_row
+      for (j = i; j < NKR_LAYERS; j = j + 1) begin : g_col
+        localparam ENTRY = i * NKR_LAYERS - (i * (i - 1)) / 2 + (j - i);
+
+        wire signed [NKR_EST_W-1:0] gram_hi_re = gram_row_s1[NKR_WORD_W*i+:NKR_EST_W];
+        wire signed [NKR_EST_W-1:0] gram_hi_im = gram_row_s1[NKR_WORD_W*i+NKR_EST_W+:NKR_EST_W];
+        wire signed [NKR_EST_W-1:0] gram_hj_re = gram_row_s1[NKR_WORD_W*j+:NKR_EST_W];
+        wire signed [NKR_EST_W-1:0] gram_hj_im = gram_row_s1[NKR_WORD_W*j+NKR_EST_W+:NKR_EST_W];
+
+        reg signed [GRAM_PROD_W-1:0] gram_rr_s2;
+        reg signed [GRAM_PROD_W-1:0] gram_ii_s2;
+        reg signed [NKR_GRAM_W-1:0] gram_re_q;
+        wire signed [NKR_GRAM_W-1:0] gram_re_base = gram_first_s2 ? {NKR_GRAM_W{1'b0}} : gram_re_q;
+        wire signed [NKR_GRAM_W-1:0] gram_re_next = gram_re_base + $signed(
+            {{(NKR_GRAM_W - GRAM_PROD_W) {gram_rr_s2[GRAM_PROD_W-1]}}, gram_rr_s2}
+        ) + $signed(
+            {{(NKR_GRAM_W - GRAM_PROD_W) {gram_ii_s2[GRAM_PROD_W-1]}}, gram_ii_s2}
+        );
+
+        always @(posedge clk) begin
+          if (gram_v_s1) begin
+            gram_rr_s2 <= gram_hi_re * gram_hj_re;
+            gram_ii_s2 <= gram_hi_im * gram_hj_im;
+          end
+          if (gram_v_s2) begin
+            gram_re_q <= gram_re_next;
+          end
+        end
+
+        assign gram_sum_next[(2*ENTRY)*NKR_GRAM_W+:NKR_GRAM_W] = gram_re_next;
+
+        if (i == j) begin : g_diag
+          // Diagonal entries are real
+          assign gram_sum_next[(2*ENTRY+1)*NKR_GRAM_W+:NKR_GRAM_W] = {NKR_GRAM_W{1'b0}};
+        end else begin : g_off
+          reg signed [GRAM_PROD_W-1:0] gram_ri_s2;
+          reg signed [GRAM_PROD_W-1:0] gram_ir_s2;
+          reg signed [NKR_GRAM_W-1:0] gram_im_q;
+          wire signed [ NKR_GRAM_W-1:0] gram_im_base = gram_first_s2 ? {NKR_GRAM_W{1'b0}} :
+              gram_im_q;
+          wire signed [NKR_GRAM_W-1:0] gram_im_next = gram_im_base + $signed(
+              {{(NKR_GRAM_W - GRAM_PROD_W) {gram_ri_s2[GRAM_PROD_W-1]}}, gram_ri_s2}
+          ) - $signed(
+              {{(NKR_GRAM_W - GRAM_PROD_W) {gram_ir_s2[GRAM_PROD_W-1]}}, gram_ir_s2}
+          );
+
+          always @(posedge clk) begin
+            if (gram_v_s1) begin
+              gram_ri_s2 <= gram_hi_re * gram_hj_im;
+              gram_ir_s2 <= gram_hi_im * gram_hj_re;
+            end
+            if (gram_v_s2) begin
+              gram_im_q <= gram_im_next;
+            end
+          end
+
+          assign gram_sum_next[(2*ENTRY+1)*NKR_GRAM_W+:NKR_GRAM_W] = gram_im_next;
+        end
+      end
+    end
+  endgenerate
+
+  // Scalars past the last entry fill the last body beat with zeros
+  generate
+    if (GRAM_SHADOW_W > GRAM_SCALARS * NKR_GRAM_W) begin : g_pad
+      assign gram_sum_next[GRAM_SHADOW_W-1:GRAM_SCALARS*NKR_GRAM_W] =
+          {(GRAM_SHADOW_W - GRAM_SCALARS * NKR_GRAM_W) {1'b0}};
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Shadow and drain
+  // ==========================================================================
+  // The finished sums are parked in a shift register laid out as body
+  // beats and leave one beat a cycle into the merge buffer. The reader only
+  // starts a bundle whose last row arrives after the drain ends.
+  reg  [GRAM_SHADOW_W-1:0] gram_shadow_q;
+  reg  [  GRAM_LEFT_W-1:0] gram_left_q;
+  reg  [  GRAM_BEAT_W-1:0] gram_beat_q;
+  reg  [   GRAM_ENT_W-1:0] gram_drain_entry_q;
+  wire                     gram_load = gram_v_s2 && gram_last_s2;
+  wire                     gram_draining = gram_left_q != {GRAM_LEFT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_left_q        <= {GRAM_LEFT_W{1'b0}};
+      gram_beat_q        <= {GRAM_BEAT_W{1'b0}};
+      gram_drain_entry_q <= {GRAM_ENT_W{1'b0}};
+    end else if (gram_load) begin
+      gram_left_q        <= GRAM_LEFT_FULL;
+      gram_beat_q        <= {GRAM_BEAT_W{1'b0}};
+      gram_drain_entry_q <= gram_entry_s2;
+    end else if (gram_draining) begin
+      gram_left_q <= gram_left_q - GRAM_LEFT_ONE;
+      gram_beat_q <= gram_beat_q + GRAM_BEAT_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gram_load) begin
+      gram_shadow_q <= gram_sum_next;
+    end else if (gram_draining) begin
+      gram_shadow_q <= {{GRAM_BODY_W{1'b0}}, gram_shadow_q[GRAM_SHADOW_W-1:GRAM_BODY_W]};
+    end
+  end
+
+  assign shadow_load = gram_load;
+  assign shadow_left = gram_left_q;
+  assign drain_valid = gram_draining;
+  assign drain_entry = gram_drain_entry_q;
+  assign drain_beat  = gram_beat_q;
+  assign drain_data  = gram_shadow_q[GRAM_BODY_W-1:0];
+  assign drain_last  = gram_left_q == GRAM_LEFT_ONE;
+
+endmodule
