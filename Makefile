@@ -74,7 +74,7 @@ format-check:
 # lists the sources (paths from the repository root, DPI C or C++ included,
 # tb_T.sv added last unless listed), seeds.txt the fixed seeds and
 # vflags.txt extra Verilator flags.
-UNIT_TESTS := common ing che
+UNIT_TESTS := common ing che wst gram mac wgen
 TOP_TESTS  :=
 
 TEST_TIMEOUT ?= 900
