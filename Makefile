@@ -48,6 +48,21 @@ SLANG_FLAGS += -Wno-sign-conversion
 # flags any other unused bit (UNUSEDSIGNAL).
 SLANG_FLAGS += -Wno-unused-but-set-net
 
+# Verilator's UNUSEDSIGNAL reports every unused net, and the unused_ nets
+# that collect deliberately unused bits are used by nothing.
+SLANG_FLAGS += -Wno-unused-net
+
+# Index arithmetic multiplies an unsigned select by an integer localparam,
+# which Verilog-2005 cannot type explicitly.
+SLANG_FLAGS += -Wno-arith-op-mismatch
+
+# The generated seed tables list every index value, so a default branch
+# would be unreachable.
+SLANG_FLAGS += -Wno-case-default
+
+# The common library holds the CRC-32 for the tree port, which is not built.
+SLANG_FLAGS += -Wno-unused-def
+
 # The shared localparam headers are included whole into every module, so
 # most of their names go unused in any one module.
 SLANG_FLAGS += --suppress-warnings rtl/include/
@@ -74,7 +89,7 @@ format-check:
 # lists the sources (paths from the repository root, DPI C or C++ included,
 # tb_T.sv added last unless listed), seeds.txt the fixed seeds and
 # vflags.txt extra Verilator flags.
-UNIT_TESTS := common ing che wst gram mac wgen
+UNIT_TESTS := common ing che wst gram mac wgen post seq
 TOP_TESTS  :=
 
 TEST_TIMEOUT ?= 900

@@ -18,11 +18,11 @@ module nkr_mac_csa #(
 
   function integer csa_count;
     input integer terms;
-    input integer level;
+    input integer depth;
     integer k;
     begin
       csa_count = terms;
-      for (k = 0; k < level; k = k + 1) begin
+      for (k = 0; k < depth; k = k + 1) begin
         if (csa_count > 2) begin
           csa_count = (csa_count / 3) * 2 + (csa_count % 3);
         end

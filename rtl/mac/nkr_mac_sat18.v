@@ -19,7 +19,7 @@ module nkr_mac_sat18 #(
   output sat_clamp;
 
   localparam [NKR_EST_W-1:0] SAT_POS = NKR_EST_MAX;
-  localparam [NKR_EST_W-1:0] SAT_NEG = -NKR_EST_MAX;
+  localparam [NKR_EST_W-1:0] SAT_NEG = {1'b1, {(NKR_EST_W - 2) {1'b0}}, 1'b1};
 
   // The value is q + c with q = v >> 1 and c = v[0]. Whether it fits is
   // decided from q alone, so the add is only 18 bits wide.

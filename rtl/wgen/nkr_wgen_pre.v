@@ -17,7 +17,7 @@ module nkr_wgen_pre (
   output [NKR_WORD_W-1:0] pre_u;
 
   localparam [NKR_EST_W-1:0] SAT_POS = NKR_EST_MAX;
-  localparam [NKR_EST_W-1:0] SAT_NEG = -NKR_EST_MAX;
+  localparam [NKR_EST_W-1:0] SAT_NEG = {1'b1, {(NKR_EST_W - 2) {1'b0}}, 1'b1};
 
   // Both parts are shifted and clamped symmetrically, then the imaginary
   // part is negated, which equals clamping the conjugate.
