@@ -1,0 +1,145 @@
+// ============================================================================
+// nkr_inv_chk.sv  Inverter handshake and pipeline assertions
+// ============================================================================
+
+module nkr_inv_chk #(
+    parameter int NKR_LAYERS = 16
+) (
+    input clk,
+    input rst_n,
+
+    // Ports
+    input         gram_inv_valid,
+    input         inv_gram_ready,
+    input         inv_wgen_valid,
+    input         wgen_inv_ready,
+    input [255:0] inv_wgen_data,
+    input         inv_wgen_last,
+    input [ 31:0] inv_err,
+
+    // Internal queues
+    input       en,
+    input       ef_write,
+    input       ef_wr_ready,
+    input       rec_push,
+    input       rec_wr_ready,
+    input       job_push,
+    input       job_wr_ready,
+    input       of_push,
+    input       of_wr_ready,
+    input [3:0] stage_queue_max,
+    input       emit_busy_mu
+);
+
+  // Inverse bundle: a tag beat, the field beats, then the rows of mu with
+  // six words a beat, or a tag beat alone with INVALID set
+  localparam int BODY_BEATS = (NKR_LAYERS + 2) / 3 + NKR_LAYERS * ((NKR_LAYERS + 5) / 6);
+
+  // The assertions wait for the first clock after a reset, so that the
+  // reset input is used only asynchronously
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen_q <= 1'b1;
+    end else begin
+      reset_seen_q <= 1'b0;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (reset_seen_q);
+
+  // Beat count within the bundle on the inverse stream
+  int out_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_beat <= 0;
+    end else if (inv_wgen_valid && wgen_inv_ready) begin
+      out_beat <= inv_wgen_last ? 0 : out_beat + 1;
+    end
+  end
+
+  wire out_fire = inv_wgen_valid && wgen_inv_ready;
+  wire out_invalid = inv_wgen_data[71];
+
+  // --------------------------------------------------------------------------
+  // Inverse stream
+  // --------------------------------------------------------------------------
+  // A beat on offer stays until taken
+  a_out_hold :
+  assert property (inv_wgen_valid && !wgen_inv_ready |=> inv_wgen_valid);
+  a_out_data :
+  assert property (inv_wgen_valid && !wgen_inv_ready |=> $stable(inv_wgen_data));
+  a_out_last :
+  assert property (inv_wgen_valid && !wgen_inv_ready |=> $stable(inv_wgen_last));
+  a_out_known :
+  assert property (!$isunknown(inv_wgen_valid));
+  a_in_known :
+  assert property (!$isunknown(inv_gram_ready));
+
+  // Bundle shape: INVALID tags stand alone, others carry the whole body
+  a_invalid_alone :
+  assert property (out_fire && out_beat == 0 && out_invalid |-> inv_wgen_last);
+  a_tag_body :
+  assert property (out_fire && out_beat == 0 && !out_invalid |-> !inv_wgen_last);
+  a_body_last :
+  assert property (out_fire && out_beat > 0 |-> inv_wgen_last == (out_beat == BODY_BEATS));
+
+  // Error pulses last one cycle
+  a_err_pulse :
+  assert property (inv_err[9] |=> !inv_err[9]);
+  a_sing_pulse :
+  assert property (inv_err[10] |=> !inv_err[10]);
+  a_err_only :
+  assert property ((inv_err & ~32'h0000_0600) == 32'd0);
+
+  // --------------------------------------------------------------------------
+  // Queues never take a write they have no room for
+  // --------------------------------------------------------------------------
+  a_elastic_room :
+  assert property (ef_write |-> ef_wr_ready);
+  a_record_room :
+  assert property (rec_push |-> rec_wr_ready);
+  a_job_room :
+  assert property (job_push |-> job_wr_ready);
+  a_out_room :
+  assert property (of_push |-> of_wr_ready);
+  a_stage_queue :
+  assert property (stage_queue_max <= 4'd8);
+
+  // The stalled pipeline restarts
+  a_stall_ends :
+  assert property (!en |-> ##[1:4000] en);
+
+endmodule
+
+bind nkr_inv nkr_inv_chk #(
+    .NKR_LAYERS(NKR_LAYERS)
+) u_nkr_inv_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .gram_inv_valid (gram_inv_valid),
+    .inv_gram_ready (inv_gram_ready),
+    .inv_wgen_valid (inv_wgen_valid),
+    .wgen_inv_ready (wgen_inv_ready),
+    .inv_wgen_data  (inv_wgen_data),
+    .inv_wgen_last  (inv_wgen_last),
+    .inv_err        (inv_err),
+    .en             (en),
+    .ef_write       (u_rows.ef_write),
+    .ef_wr_ready    (u_rows.ef_wr_ready),
+    .rec_push       (rec_in_valid),
+    .rec_wr_ready   (rec_in_ready),
+    .job_push       (job_valid),
+    .job_wr_ready   (job_ready),
+    .of_push        (u_emit.form_valid_q),
+    .of_wr_ready    (u_emit.of_ready),
+    .stage_queue_max(g_step[0].u_stage.oq_count_q),
+    .emit_busy_mu   (1'b0)
+);
