@@ -1,0 +1,575 @@
+===============================================
+Nekkar-MIMO Tree Port and Weight-Store Ordering
+===============================================
+
+1 Tree port
+===========
+
+A tree port joins a chip to its parent or to one of its children. Each
+direction of a port carries 256 data bits, a valid bit and a control marker
+on the core clock ``clk``. Traffic is sent in units. A unit starts with a
+beat whose control marker is set and goes on with the contiguous valid beats
+whose marker is clear. A unit of one beat is a control beat, and a longer unit
+is a frame of one header beat and 1 to 15 payload beats. The transmitter never
+inserts an idle cycle inside a frame, so the receiver finds the type and the
+end of every unit from the marker and the valid bit alone, even when data bits
+are corrupted.
+
+The wires of one direction are listed in the following table.
+
+========  =====  ==============================================
+Signal    Width  Meaning
+========  =====  ==============================================
+data      256    beat contents
+valid     1      a beat is present
+ctrl      1      the beat starts a unit (header or control beat)
+========  =====  ==============================================
+
+Upward traffic uses two virtual channels, Gram frames (VC0) and detector
+frames (VC1). Downward traffic uses inverse frames (VC0) and downlink layer
+frames (VC1). Both channels of a direction share one sequence space, one
+replay buffer of 256 beats and one receive buffer of 256 beats. Each channel
+has its own credits, so a channel whose receiver is full never blocks the
+other. Field positions, types, states and timer values are given in
+``rtl/include/nkr_link_defs.vh``.
+
+2 Beat formats
+==============
+
+2.1 Common fields
+-----------------
+
+Every header and control beat starts with the same fields, given in the
+following table. An epoch field is meaningful only while its valid bit is
+set. The acknowledgement and the credit limits are meaningful only while both
+epoch valid bits are set.
+
+==========  =======  ==========================================================
+Field       Bits     Meaning
+==========  =======  ==========================================================
+type        3:0      unit type (section 2.3)
+src_v       4        src epoch valid
+dst_v       5        dst epoch valid
+src         15:8     epoch of the sending port
+dst         23:16    epoch of the receiving port as last taken from its INIT
+ack         31:24    next sequence number the sender expects (cumulative)
+limit0      39:32    credit limit of VC0 towards the sender
+limit1      47:40    credit limit of VC1 towards the sender
+crc         255:224  CRC-32 (section 3)
+==========  =======  ==========================================================
+
+Bits 7:6 and every bit not listed are sent as zero and ignored.
+
+2.2 Frame header
+----------------
+
+A frame header carries the common fields and the fields of the following
+table. The client header belongs to the unit that sends the frame (gram, inv,
+post or dl), which defines it in doc/interface.rst. The link passes it through
+unchanged.
+
+==========  =======  ==========================================================
+Field       Bits     Meaning
+==========  =======  ==========================================================
+seq         55:48    sequence number of the frame
+vc          56       virtual channel
+len         63:60    payload beats minus one (0 to 14)
+client      223:64   client header
+==========  =======  ==========================================================
+
+2.3 Unit types
+--------------
+
+The unit types are listed in the following table.
+
+=========  =====  =======================================================
+Type       Code   Sent
+=========  =====  =======================================================
+FRAME      0x1    by a port in UP, header of a frame
+HELLO      0x8    by a port in LISTEN, every 64 cycles
+INIT       0x9    by a port in SYNC, every 64 cycles until acknowledged
+INIT-ACK   0xA    once for every INIT received
+STATUS     0xB    after news, and every 64 cycles otherwise
+NACK       0xC    after a dropped frame, once a gap
+=========  =====  =======================================================
+
+A type code that is not listed, a control beat of type FRAME and a frame
+whose header type is not FRAME are handled as CRC errors.
+
+3 CRC
+=====
+
+The CRC is CRC-32 with the polynomial 0x04C11DB7, initial value 0xFFFFFFFF,
+no bit reflection and no final inversion. Bits are taken beat by beat from bit
+255 down to bit 0. The CRC of a frame covers the header beat, with its crc
+field taken as zero, and then every payload beat. The CRC of a control beat
+covers its bits 223:0.
+
+The CRC sits in the header, so a frame is written completely into the replay
+buffer, and its CRC computed, before its header is sent. This adds up to 16
+cycles per hop at the transmitter, on top of the 16 cycles that the receiver
+needs to check a frame before it is used. With 49 cycles of wire a hop costs
+about 81 cycles, inside the 90 cycles a hop that the weight budget allows.
+
+4 Link session
+==============
+
+4.1 States
+----------
+
+A port is in one of the states of the following table.
+
+======  ==========================================================
+State   Behaviour
+======  ==========================================================
+QUIET   after core reset; sends nothing and drops every unit
+LISTEN  sends HELLO; waits for any good unit of the partner
+SYNC    has an epoch; sends INIT until acknowledged; no frames
+UP      partner epoch recorded and own INIT acknowledged; frames
+======  ==========================================================
+
+A port holds its own epoch and, once it has taken an INIT, the recorded
+epoch of its partner. A session is the pair of the two epochs. Every unit
+other than HELLO carries both, so a unit is always tied to one session.
+
+4.2 Leaving reset
+-----------------
+
+A core reset clears every register of the port, its epoch included. The port
+then stays in QUIET for ``NKR_LINK_QUIET_CYC`` cycles (1024), which must
+exceed the round trip of the hop (twice the one-way latency of the SerDes and
+the wire) plus 64 cycles. During this time every unit that the previous life
+of the port sent, and every unit the partner sent before it saw the last of
+those, is delivered and dropped.
+
+In LISTEN the port sends HELLO every 64 cycles. The first good unit of the
+partner gives the echo, that is the partner's record of this port's epoch
+(the dst field, or none if dst_v is clear). The port takes the echo plus one,
+modulo 256, as its new epoch, or 0 when the partner has no record, and enters
+SYNC. The unit itself is not otherwise used. A port that receives HELLO
+answers with STATUS (with INIT while it has no record), so the listening port
+does not depend on traffic to learn its echo.
+
+The new epoch therefore always differs from the one the partner holds, and
+the quiet time makes sure the echo is not older than the partner's record.
+Both are needed, and section 11 shows the failure of each alone (cases L1
+and L2).
+
+4.3 INIT and acknowledgement
+----------------------------
+
+A port in SYNC sends INIT every 64 cycles. Its INIT is acknowledged by any
+good unit of the partner whose src equals the recorded partner epoch and
+whose dst equals the port's own epoch. INIT-ACK is the usual such unit, but a
+STATUS, a NACK, an INIT or a frame header acknowledges as well, so a lost
+INIT-ACK is repaired by the next unit. A port enters UP once it has a record
+and its INIT is acknowledged.
+
+A port answers every INIT with one INIT-ACK. An INIT whose src differs from
+the record, or that arrives while there is no record, starts a new session
+at the receiver, exactly once for each new partner epoch:
+
+1. The port flushes its session state (section 4.4).
+2. It records the new partner epoch.
+3. It returns to SYNC and sends its own INIT, because the partner may have no
+   record of this port.
+
+An INIT whose src equals the record is a repeat. It is answered and has no
+other effect.
+
+4.4 Flush
+---------
+
+A flush empties the replay buffer and the receive buffer, sets the next
+sequence number, the acknowledged base and the expected sequence number to 0,
+clears both credit counters of both channels and sets the credit limits seen
+to ``NKR_LINK_CREDITS`` (8). The clients are told that the session ended. Frames
+they have not yet handed to the link are kept and sent in the new session.
+
+4.5 Frames across a reset
+-------------------------
+
+Frames that a port sent just before its core reset can still be accepted by
+the partner while the partner is in the old session. The partner drops them
+once the new INIT has flushed it, because they carry the old epoch. The
+receiver never accepts a frame of a session other than its current one.
+
+5 Sequence numbers, acknowledgement and replay
+==============================================
+
+Each direction has one sequence space of 8 bits, shared by both channels. A
+frame gets the next sequence number when it is first sent and keeps it in
+every replay. At most 128 frames are outstanding, which the replay buffer
+gives because a frame has at least two beats.
+
+The ack field is the receiver's next expected sequence number. It travels in
+every INIT-ACK, STATUS, NACK, in-session INIT and frame header. A transmitter
+that receives ack a frees the outstanding frames before a. An ack more than the
+outstanding count ahead of the base cannot happen and is dropped with a link
+error.
+
+The receiver takes the difference d = (seq − expected) mod 256 of a frame
+with a good CRC in the current session:
+
+- d = 0: the frame is accepted into its channel's receive buffer.
+- d from 1 to 127: a frame was lost. The frame is dropped and a NACK is sent,
+  unless one is already outstanding.
+- d from 128 to 255: a duplicate. The frame is dropped and answered with
+  STATUS.
+
+A frame with a CRC error is dropped and a NACK is sent, unless one is already
+outstanding. The outstanding NACK is cleared when the expected frame is
+accepted. A transmitter that receives NACK first takes its ack and then resends
+every outstanding frame from the base (go-back-N).
+
+The replay timer runs while frames are outstanding. It restarts when the base
+advances and when the base frame is sent again. After ``NKR_LINK_REPLAY_CYC``
+cycles (512, more than the round trip) the transmitter resends from the base.
+The timer repairs a lost NACK and a lost last frame.
+
+6 Credits
+=========
+
+Credits count receive slots of 16 beats. Each channel has 8 slots in each
+direction. The receiver counts the slots its client has released since the
+session began (freed, 8 bits) and advertises the limit freed + 8 modulo 256.
+The transmitter counts the frames of the channel it has given a sequence
+number since the session began (used, 8 bits). It may start a new frame of
+the channel only while (limit − used) mod 256 is above zero. Replays use no
+credit. Every unit with the session's epochs carries both limits, and the
+newest overwrites the one held, so a lost STATUS is repaired by the next
+unit. A limit more than 8 ahead of used cannot happen and is dropped with a
+link error.
+
+A frame accepted with its channel's receive buffer full cannot happen and is
+a link error.
+
+7 Transmit order and timers
+===========================
+
+Units are sent whole, and a control beat is sent only between units. When
+the wire is free, the port sends the first of these that is due:
+
+1. NACK
+2. INIT-ACK
+3. INIT (SYNC, every 64 cycles)
+4. STATUS after news (an INIT, HELLO or duplicate received, a frame accepted
+   or a slot released)
+5. replay of outstanding frames
+6. a new VC0 frame, then a new VC1 frame
+7. HELLO (LISTEN, every 64 cycles)
+8. STATUS when its timer expires (64 cycles after the last unit of this port)
+
+The timers are given in the following table.
+
+=====================  ======  ========================================
+Timer                  Cycles  Use
+=====================  ======  ========================================
+NKR_LINK_QUIET_CYC     1024    QUIET after core reset
+NKR_LINK_HELLO_CYC     64      HELLO repeat
+NKR_LINK_INIT_CYC      64      INIT repeat
+NKR_LINK_STATUS_CYC    64      STATUS repeat
+NKR_LINK_REPLAY_CYC    512     replay from the base
+NKR_LINK_DOWN_CYC      4096    link down
+=====================  ======  ========================================
+
+8 Link down and reset
+=====================
+
+A port that receives no good unit for ``NKR_LINK_DOWN_CYC`` cycles outside
+QUIET, or that leaves UP because of a flush, reports link down. The status is
+live while the port is not in UP, and a sticky error bit with an interrupt
+enable records every entry. Link down changes nothing else, so the link comes
+back by itself once the partner answers.
+
+A core reset of one end while the link is up runs as follows. The reset port
+goes through QUIET, LISTEN and SYNC and sends INIT with an epoch one above the
+partner's record. The partner flushes once, records the epoch, answers with
+INIT-ACK and sends its own INIT, which the reset port records. Repeated INITs
+of either end are answered and have no other effect. Both ends then enter UP
+in a new session with sequence numbers and credits from zero. A reset of both
+ends works alike, with each end taking epoch 0 from the other's empty record.
+
+9 Weight-store slot ordering
+============================
+
+9.1 Slots and generations
+-------------------------
+
+The weight store allocates its physical bundle slots from a free list. This
+replaces a fixed slot for each bundle index, because with a bundle size change
+a pilot could otherwise overwrite slots that a bound downlink symbol has yet
+to read. The store holds ``NKR_BUNDLES`` slots (136) and no spare slot
+(section 9.5).
+
+A slot holds its state (free, estimating, estimated, waiting for D, valid or
+invalid), its generation entry, its bundle index and a count of registered
+accesses. A generation table of three entries holds the live generations. An
+entry holds the key (system frame number, slot and symbol of the pilot), the
+configuration snapshot, a superseded flag, a walk pointer and the map from
+bundle index to slot. A map entry is not yet written, held (with its slot),
+no slot (che found the free list empty) or freed.
+
+9.2 Operations
+--------------
+
+The slot table takes one operation a cycle, chosen by the fixed priority of
+the following table. The row port of the SRAM takes one access of 4 rows a
+cycle, with che first, then uplink loads, downlink loads, wgen and gram.
+
+========  ================  =====================================================
+Priority  Operation         Effect
+========  ================  =====================================================
+1         che allocation    first free slot is taken and tagged, or the map entry
+                            becomes no slot and the bundle is invalid with an error
+2         walker free       one slot of a superseded generation is freed
+3         retire            an access that has read or written its last row ends
+4         register          a waiting request is looked up (UL, DL, wgen, gram)
+========  ================  =====================================================
+
+che never waits, because its request has the first priority. The walker comes
+before retire and register, so a burst of accesses cannot hold back the free
+list. Retires and registrations wait at most a few cycles.
+
+9.3 Access rules
+----------------
+
+Every access to a bundle's rows registers first, and registration compares
+the requested key and bundle with the map and the slot's tag. The outcomes are
+given in the following table.
+
+=====================================  ==========================================
+Map entry and slot state               Outcome of a load (UL or DL)
+=====================================  ==========================================
+key not in the table                   refused with the mismatch flag
+bundle beyond the generation's count   refused with the mismatch flag
+freed                                  refused with the mismatch flag
+no slot, or slot invalid               refused, zeros and the invalid error flag
+not yet, or slot in progress           parked until a bundle state changes
+slot valid                             registered, rows read, then retired
+=====================================  ==========================================
+
+gram registers on an estimated slot and wgen on a slot waiting for D. Both
+drop their work silently when the generation is gone or the entry is freed,
+and both leave an invalid slot invalid. Invalid is final, so a gram or wgen
+pass that ends after a bundle timeout or an invalid inverse frame leaves the
+bundle invalid. A parked request is retried only after a bundle state
+changes, so it does not take the operation port every cycle.
+
+9.4 Superseding and freeing
+---------------------------
+
+A generation is superseded when the next pilot starts. A downlink symbol is
+bound to the newest generation when it starts, also when that pilot is still
+in progress (it then waits for valid bundles). The bound symbol pins every
+bundle it has not yet registered. It advances its next bundle when a load is
+registered or refused, and it ends after its last bundle or when the symbol
+ends.
+
+The walker visits the bundles of a superseded generation in order. It waits
+at the first bundle the bound downlink symbol has not yet loaded, and at a
+slot with a registered access. Otherwise it frees the slot (whatever its
+state), marks the map entry freed and moves on. After the last bundle the
+generation entry is released and its key is forgotten.
+
+9.5 Spare slots
+---------------
+
+The legal input timing of the weight store has three parts:
+
+- the bundles of one pilot are written at least one bundle period apart
+  (48 cycles with 1-PRB bundles),
+- when che needs a slot for bundle b of a new pilot, every bundle of an older
+  generation that starts before the end of bundle b + 1 is valid or invalid,
+  has no uplink, gram or wgen access outstanding, and has been loaded by a
+  downlink symbol bound to it,
+- pilots are at least one symbol period apart, so the walker has finished
+  with a generation before the next one is superseded.
+
+The second part is the specification's requirement that a downlink symbol
+finishes its intake before a newer pilot overtakes it, with one bundle of
+margin. An uplink load meets it because an uplink RE precedes the next pilot
+by at least one symbol period and the bundle timeout is shorter than that.
+
+Under this timing che never finds the free list empty with ``NKR_BUNDLES``
+slots, so no spare slot is needed. The free list can be empty when an older
+bundle is released less than one bundle period before che needs a slot for
+the same frequencies (section 11, case W1), and when the active PRB range of
+the new generation ends below that of a downlink symbol bound to an older
+generation. The pilot then never overtakes the symbol, which pins its bundles
+above the new range, and the store needs one slot for each of them. Software
+must therefore let such a symbol end before it narrows the PRB range.
+
+10 Models
+=========
+
+10.1 Runs
+---------
+
+Both protocols are model-checked with Rumur (``make model``). The link model
+(``dv/protocol/nkr_link.m``) holds two ports and a FIFO channel in each
+direction that may lose any unit and corrupt any frame, and either port may
+take a core reset at any point. The weight-store model
+(``dv/protocol/nkr_wst.m``) runs the slot table cycle by cycle with che, gram,
+wgen, one uplink load, one downlink symbol, pilots, inverse results and
+bundle timeouts as inputs.
+
+The runs and their results are given in the following table. Times are on
+one core of the development machine.
+
+==============  ==========================================  =========  ========  ===================
+Run             Configuration                               States     Time (s)  Result
+==============  ==========================================  =========  ========  ===================
+link            resets, losses and corruption, 1 VC         714,734    219       no error
+link channels   losses, 2 VCs, one-unit channels, no reset  688,210    142       no error
+link rule 0     epoch register cleared by reset (plan)      6          0         case L1 found
+link rule 1     echo without quiet time                     47         0         case L2 found
+wst             legal timing, 3 slots, liveness             3,528,733  168       no error
+wst no lead     legal timing without the bundle of margin   194,696    3         case W1 found
+==============  ==========================================  =========  ========  ===================
+
+The times are those of the verifier. Generating and compiling the link
+verifier takes about 30 seconds more.
+
+10.2 Link model
+---------------
+
+The link model has sequence numbers of 2 bits, a replay window of 2 frames,
+2 credits a channel with counters modulo 3, epochs of one bit, and channels
+that hold 2 units. Frames flow from port 0 to port 1. Acknowledgements and
+credits therefore travel in control beats, which hold the same fields as a
+frame header. The reset run has one virtual channel. The channel run has two
+virtual channels in one direction, channels that hold one unit, losses but
+no corruption and no core reset, because two channels with resets or with
+corruption did not finish in five minutes. A corrupt frame differs from a
+lost one only in that it asks for a NACK at once, which the reset run
+covers.
+
+It checks the following:
+
+- a unit is taken in a session only if both ends hold each other's current
+  life (checker incarnation numbers, independent of the epochs),
+- the receiver's expected number lies between the transmitter's base and its
+  next number, and for each channel the frames sent less those accepted
+  equal the frames outstanding beyond the expected one, so no frame is lost,
+  duplicated or reordered,
+- the credits seen by the transmitter are never negative or above the receive
+  buffer, and never ahead of the slots the receiver has released,
+- no acknowledgement, credit limit or sequence number outside its window, and
+  no receive buffer overflow,
+- progress: from every reachable state, once the faults stop, a frame of
+  channel 0 is accepted within 16 cycles while the consumer of channel 1 is
+  held for good (channel run), and a frame is accepted within 40 cycles
+  (reset run).
+
+Rumur offers liveness properties (from every state a state satisfying the
+property must be reachable), but their proof did not finish in five minutes
+at these sizes. Progress is therefore a bounded-progress invariant. For every
+reachable state an invariant function copies the state and runs the protocol
+forward under one fair schedule: each cycle both ports receive, the consumer
+of channel 0 takes a frame, and each port sends its most urgent unit, new
+channel-1 frames before channel-0 frames. The replay timer fires after 6
+cycles without progress and the status timers every 4 cycles, alternating
+between the ports.
+
+10.3 Weight-store model
+-----------------------
+
+The weight-store model has 3 slots, 3 generation entries, bundles of 2 rows,
+a bundle period of 6 cycles, and two layouts over 6 PRBs (3 bundles of 2 PRBs
+and 2 bundles of 3 PRBs), so a pilot can change the bundle size. It checks
+the following:
+
+- a slot is never taken while an access is registered on it or a bound
+  downlink symbol still has to load it,
+- every row read carries the key and bundle the reader asked for,
+- a load is refused with the mismatch flag only when the rows are no longer
+  held by the store or belong to a superseded generation, and uplink loads
+  for keys that are not in the table are among the inputs,
+- map entries and slot tags agree, and no slot is held twice,
+- live generation keys are distinct,
+- che never finds the free list empty and the generation table never
+  overflows under the legal timing,
+- liveness (Rumur ``liveness``): from every state, a state is reachable in
+  which every access has ended, no downlink symbol is bound and no superseded
+  generation remains.
+
+10.4 What the models leave out
+------------------------------
+
+The link model leaves out:
+
+- beats inside a unit: a unit arrives whole, and corruption is a flag on it,
+- the CRC computation,
+- frames in both directions at once,
+- two virtual channels together with core resets, with corruption, or with
+  channels that hold two units,
+- exact timer values: the replay and status timers expire only when nothing
+  of the port is in flight, and the quiet time is modelled by its effect
+  (all earlier units delivered) rather than as a count,
+- link-down detection,
+- progress under schedules other than the one of section 10.2.
+
+The weight-store model leaves out:
+
+- input timing that breaks the legal timing of section 9.5 (a run with any
+  timing did not finish in five minutes, 11 million states explored, and was
+  not run to a depth bound),
+- a change of the active PRB range between generations,
+- more than one uplink load and one downlink symbol at a time, and uplink
+  loads of a superseded generation,
+- the FIFO order of the free list: the model takes the lowest free slot,
+  because slots are interchangeable,
+- the contents of rows, the Gram merge and the child timeouts.
+
+11 Cases found
+==============
+
+Each case below was found by a model run and becomes a directed test.
+
+L1 (epoch register cleared by reset). Port A sends INIT with epoch 0 and takes
+a core reset while the INIT is in flight. Its epoch is 0 again. Port B takes
+the old INIT and records epoch 0 for the dead life, then takes the new INIT(0)
+as a repeat. B stays in a session with a life of A that no longer exists, so
+B acknowledges and credits against state that A cleared. The same mechanism
+gives the case of a chip whose partner's next sequence number is 37 when it
+is reset alone. Test: reset one chip's core with an INIT in flight and in
+mid-traffic, and check that the partner flushes exactly once and that no frame
+is lost or duplicated after both ends are up.
+
+L2 (echo without quiet time). Both ports leave reset and exchange HELLO. Port
+A takes epoch 0 from B's empty record, sends INIT(0) and takes a core reset
+before the INIT lands. The new life of A takes its echo from a HELLO of B
+that was sent before B saw the old INIT, so it chooses epoch 0 again. B
+records the old INIT and takes the new one as a repeat, as in L1. Test: reset
+a port twice within one round trip while its partner is leaving reset.
+
+L3 (HELLO not answered). With a partner that had nothing to send, a port in
+LISTEN waited for a unit that never came, because the partner's status timer
+kept colliding with the HELLO. The rule that HELLO is answered with STATUS
+fixes it. Test: reset one chip while its partner is idle and check that the
+link comes up.
+
+L4 (frames across a reset). A frame sent just before its sender's core reset
+was accepted by the partner, which was still in the old session. This is
+allowed (section 4.5). Test: reset a transmitter with frames in flight and
+check that each is accepted at most once and none after the partner's flush.
+
+W1 (release just before che needs the slot). Generation G holds all 3 slots.
+A new pilot starts and bundle 0 of G times out just before che asks for a
+slot for bundle 0 of the new pilot. The walker has had no cycle to free the
+slot, so the free list is empty. Before the margin was required, the same
+happened with 4 slots while retires had priority over the walker and took the
+operation port for three cycles in a row. The walker now comes before retires, and the legal timing
+requires one bundle of margin. Test: time out a bundle of the old generation
+one cycle before the new pilot's bundle is written (expect the no-slot error
+flag and an invalid bundle, never stale weights), and once one bundle period
+before (expect no error).
+
+W2 (walker passing an unloaded bundle). The walker skipped a superseded
+bundle without a slot while the bound downlink symbol had not yet reached it,
+released the generation entry, and left the symbol bound to a released entry.
+The walker now waits at the first bundle the symbol has not loaded, whatever
+its map entry. Test: bind a downlink symbol to a generation with an invalid
+bundle, start a new pilot, and check that the symbol's later bundles are still
+loaded with the right generation.
