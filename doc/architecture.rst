@@ -129,7 +129,7 @@ algorithm, its widths and its rounding are given in the numerics document
 =========  ==========  ==================================================
 field      width       meaning
 =========  ==========  ==================================================
-mu_lj      18-bit I/Q  mantissa of D, full matrix, row l column j
+mu_lj      20-bit I/Q  mantissa of D, full matrix, row l column j
 c_j        5           left shift of estimate column j before the array
 gsh_l      7           right shift of row l in weight generation
 wsh_l      6           right shift of row l in detection
@@ -147,7 +147,7 @@ a is ``W_la = a_la * 2^-(wsh_l + 18)`` symbol per input LSB.
 -----------------------------------------
 
 For antenna a the array takes ``u_j = sat_18(conj(h_aj) << c_j)`` on lane j,
-holds ``mu_lj`` as the weight of row l and lane j, and forms the exact sum
+holds the 20-bit ``mu_lj`` as the weight of row l and lane j, and forms the exact sum
 ``t_l = sum_j mu_lj * u_j``. The weight written back in place is
 
 ``a_la = sat_18(rnd(t_l, gsh_l))``
@@ -333,7 +333,9 @@ inv takes the Gram beat stream and produces the inverse beat stream
 ``inv_wgen_*`` in the same handshake: the tag beat (generation, bundle,
 snapshot, bundle flags, noise), ``NKR_IB_FIELD_BEATS`` beats of row fields
 (NKR_IR_*, three rows a beat) and then the rows of mu, ``NKR_IB_ROW_BEATS``
-beats a row of seven words each. A bundle with INVALID or INCOMPLETE set
+beats a row of six 40-bit words each. The numerics study widened mu from the
+planned 18 bits to 20, because 18 bits missed the accuracy target at a 30 dB
+condition number (numerics document, section 3.4). A bundle with INVALID or INCOMPLETE set
 produces the tag beat with INVALID set and zero body beats. The same stream
 goes down the tree.
 
@@ -440,7 +442,7 @@ wgen_mac_ld_set          1                   wgen
 wgen_mac_ld_status       NKR_LD_W            wgen
 wgen_mac_mu_valid        1                   wgen
 wgen_mac_mu_row          log2(NKR_LAYERS)    wgen
-wgen_mac_mu_data         16 x 36             wgen
+wgen_mac_mu_data         16 x 40             wgen
 wgen_mac_mu_gsh          NKR_IR_GSH_W        wgen
 wgen_mac_row_valid       1                   wgen
 mac_wgen_row_ready       1                   mac

@@ -44,6 +44,7 @@ module nkr_wgen_chk #(
     input logic                  wgen_mac_ld_ready,
     input logic                  wgen_mac_ld_done,
     input logic                  wgen_mac_mu_valid,
+    input logic [LANES*MU_CW-1:0] wgen_mac_mu_data,
     input logic                  wgen_mac_row_valid,
     input logic                  mac_wgen_row_ready,
     input logic                  mac_wgen_col_valid,
@@ -55,7 +56,9 @@ module nkr_wgen_chk #(
 );
 
   localparam int QUADS = NKR_ANTENNAS / 4;
-  localparam int BODY_BEATS = (NKR_LAYERS + 2) / 3 + NKR_LAYERS * ((NKR_LAYERS + 6) / 7);
+  localparam int BODY_BEATS = (NKR_LAYERS + 2) / 3 + NKR_LAYERS * ((NKR_LAYERS + 5) / 6);
+  localparam int MU_CW = 40;
+  localparam int LANES = 16;
   localparam int BF_INVALID = 71;
 
   // --------------------------------------------------------------------------
@@ -114,6 +117,13 @@ module nkr_wgen_chk #(
   a_mu_not_under_row :
   assert property (@(posedge clk) disable iff (reset_seen_q)
       wgen_mac_row_valid && mac_wgen_row_ready |-> !wgen_mac_mu_valid);
+
+  // Padding words of the stream never reach the array
+  if (NKR_LAYERS < LANES) begin : g_mu_pad
+    a_mu_pad_zero :
+    assert property (@(posedge clk) disable iff (reset_seen_q)
+        wgen_mac_mu_valid |-> wgen_mac_mu_data[LANES*MU_CW-1:NKR_LAYERS*MU_CW] == '0);
+  end
 
   // --------------------------------------------------------------------------
   // Weight store answers, as the interface fixes them
@@ -265,6 +275,7 @@ bind nkr_wgen nkr_wgen_chk #(
     .wgen_mac_ld_ready    (wgen_mac_ld_ready),
     .wgen_mac_ld_done     (wgen_mac_ld_done),
     .wgen_mac_mu_valid    (wgen_mac_mu_valid),
+    .wgen_mac_mu_data     (wgen_mac_mu_data),
     .wgen_mac_row_valid   (wgen_mac_row_valid),
     .mac_wgen_row_ready   (mac_wgen_row_ready),
     .mac_wgen_col_valid   (mac_wgen_col_valid),

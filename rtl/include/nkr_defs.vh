@@ -148,10 +148,12 @@ localparam NKR_BT_NOISE_LSB   = 87;   // [102:87]  inverse: noise UF16
 // Re G_n and 2n+1 is Im G_n, n counting the upper triangle row by row
 localparam NKR_GB_PER_BEAT    = 5;
 // Inverse body: field beats first, three rows a beat at [85r+84:85r], then
-// the rows of D, seven words a beat at [36w+35:36w]
+// the rows of mu, six 40-bit words {Q, I} a beat at [40w+39:40w]
 localparam NKR_IB_FIELDS      = 3;
 localparam NKR_IB_FIELD_W     = 85;
-localparam NKR_IB_WORDS       = 7;
+localparam NKR_IB_WORDS       = 6;
+localparam NKR_MU_W           = 20;   // mu mantissa I or Q
+localparam NKR_MU_CW          = 40;
 localparam NKR_IR_CSH_LSB     = 0;    // [4:0]   estimate column shift c_l
 localparam NKR_IR_CSH_W       = 5;
 localparam NKR_IR_GSH_LSB     = 5;    // [11:5]  weight-gen right shift
@@ -285,7 +287,7 @@ localparam NKR_RST_P          = 3'd2;
 localparam NKR_RST_L          = 3'd4;
 localparam NKR_RST_F          = 3'd4;
 localparam NKR_RST_GAIN_REF   = 4'd0;
-localparam NKR_RST_FLOOR      = 16'h0800;  // 1.0 input LSB^2
+localparam NKR_RST_FLOOR      = 16'h0400;  // 1.0 input LSB^2
 localparam NKR_RST_ZF_TH      = 16'h0010;  // 2^-12 of the normalized pivot
 localparam NKR_RST_MM_TH      = 16'h0200;  // 2.0 times sigma^2
 localparam NKR_RST_TIMEOUT    = 16'd4096;

@@ -73,7 +73,9 @@ module nkr_mac #(
   localparam MAC_ROW_IDX_W = (NKR_LAYERS > 1) ? $clog2(NKR_LAYERS) : 1;
   localparam MAC_SHIFT_W = NKR_IR_GSH_W;
   localparam MAC_SUM_W = 2 * NKR_EST_W + 5;
+  localparam MAC_LSUM_W = NKR_MU_W + NKR_EST_W + 5;
   localparam MAC_OPS_W = NKR_LANES * NKR_WORD_W;
+  localparam MAC_MU_W = NKR_LANES * NKR_MU_CW;
   localparam MAC_USER_W = NKR_DL_OUT_USER_W;
   localparam MAC_RUN_W = 2;
   localparam MAC_INFO_W = NKR_SNAP_W + NKR_TAG_W + NKR_GEN_W + NKR_BUNDLE_W + NKR_FLAG_W;
@@ -120,7 +122,7 @@ module nkr_mac #(
   input [NKR_LD_W-1:0] wgen_mac_ld_status;
   input wgen_mac_mu_valid;
   input [MAC_ROW_IDX_W-1:0] wgen_mac_mu_row;
-  input [MAC_OPS_W-1:0] wgen_mac_mu_data;
+  input [MAC_MU_W-1:0] wgen_mac_mu_data;
   input [MAC_SHIFT_W-1:0] wgen_mac_mu_gsh;
   input wgen_mac_row_valid;
   output mac_wgen_row_ready;
@@ -214,7 +216,7 @@ module nkr_mac #(
   // --------------------------------------------------------------------------
   // Weight registers
   // --------------------------------------------------------------------------
-  wire [      CMACS*NKR_WORD_W-1:0] mac_wsel_s0;
+  wire [       CMACS*NKR_MU_CW-1:0] mac_wsel_s0;
   wire [NKR_LAYERS*MAC_SHIFT_W-1:0] mac_shift_s0;
   wire [            NKR_META_W-1:0] mac_meta_s6;
   wire                              mac_set_s6;
@@ -323,8 +325,8 @@ module nkr_mac #(
   // --------------------------------------------------------------------------
   // Array
   // --------------------------------------------------------------------------
-  wire [NKR_LAYERS*MAC_SUM_W-1:0] mac_layer_re_s4;
-  wire [NKR_LAYERS*MAC_SUM_W-1:0] mac_layer_im_s4;
+  wire [NKR_LAYERS*MAC_LSUM_W-1:0] mac_layer_re_s4;
+  wire [NKR_LAYERS*MAC_LSUM_W-1:0] mac_layer_im_s4;
   wire [NKR_LANES*MAC_SUM_W-1:0] mac_lane_re_s4;
   wire [NKR_LANES*MAC_SUM_W-1:0] mac_lane_im_s4;
 

@@ -27,24 +27,29 @@ module nkr_mac_array #(
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
 
+  localparam MAC_W_W = NKR_MU_W;
   localparam MAC_OP_W = NKR_EST_W;
-  localparam MAC_PROD_W = 2 * NKR_EST_W;
-  localparam MAC_SUM_W = MAC_PROD_W + 5;
+  localparam MAC_PROD_W = MAC_W_W + MAC_OP_W;
+  localparam MAC_LSUM_W = MAC_PROD_W + 5;
+
+  // Precoding uses 18-bit weights only, so its products fit 36 bits
+  localparam MAC_DL_PROD_W = 2 * NKR_EST_W;
+  localparam MAC_SUM_W = MAC_DL_PROD_W + 5;
   localparam CMACS = NKR_LAYERS * NKR_LANES;
 
   input clk;
   input mac_v_s0;
   input mac_dl_s0;
   input mac_zero_s0;
-  input [CMACS*NKR_WORD_W-1:0] mac_wsel_s0;
+  input [CMACS*NKR_MU_CW-1:0] mac_wsel_s0;
   input [NKR_LANES*NKR_WORD_W-1:0] mac_op_s0;
   input mac_v_s1;
   input mac_layer_s2;
   input mac_dl_s2;
   input mac_layer_s3;
   input mac_dl_s3;
-  output [NKR_LAYERS*MAC_SUM_W-1:0] mac_layer_re_s4;
-  output [NKR_LAYERS*MAC_SUM_W-1:0] mac_layer_im_s4;
+  output [NKR_LAYERS*MAC_LSUM_W-1:0] mac_layer_re_s4;
+  output [NKR_LAYERS*MAC_LSUM_W-1:0] mac_layer_im_s4;
   output [NKR_LANES*MAC_SUM_W-1:0] mac_lane_re_s4;
   output [NKR_LANES*MAC_SUM_W-1:0] mac_lane_im_s4;
 
@@ -65,19 +70,19 @@ module nkr_mac_array #(
       for (lane = 0; lane < NKR_LANES; lane = lane + 1) begin : g_lane
         localparam CMAC = layer * NKR_LANES + lane;
 
-        reg [NKR_WORD_W-1:0] mac_w_s1;
+        reg [ NKR_MU_CW-1:0] mac_w_s1;
         reg [NKR_WORD_W-1:0] mac_d_s1;
 
         always @(posedge clk) begin
           if (mac_v_s0) begin
-            mac_w_s1 <= mac_zero_s0 ? {NKR_WORD_W{1'b0}} : mac_wsel_s0[CMAC*NKR_WORD_W+:NKR_WORD_W];
+            mac_w_s1 <= mac_zero_s0 ? {NKR_MU_CW{1'b0}} : mac_wsel_s0[CMAC*NKR_MU_CW+:NKR_MU_CW];
             mac_d_s1 <= mac_dl_s0 ? mac_op_s0[layer*NKR_WORD_W+:NKR_WORD_W]
                                   : mac_op_s0[lane*NKR_WORD_W+:NKR_WORD_W];
           end
         end
 
-        wire signed [  MAC_OP_W-1:0] mac_w_re_s1 = mac_w_s1[MAC_OP_W-1:0];
-        wire signed [  MAC_OP_W-1:0] mac_w_im_s1 = mac_w_s1[NKR_WORD_W-1:MAC_OP_W];
+        wire signed [   MAC_W_W-1:0] mac_w_re_s1 = mac_w_s1[MAC_W_W-1:0];
+        wire signed [   MAC_W_W-1:0] mac_w_im_s1 = mac_w_s1[NKR_MU_CW-1:MAC_W_W];
         wire signed [  MAC_OP_W-1:0] mac_d_re_s1 = mac_d_s1[MAC_OP_W-1:0];
         wire signed [  MAC_OP_W-1:0] mac_d_im_s1 = mac_d_s1[NKR_WORD_W-1:MAC_OP_W];
 
@@ -111,12 +116,12 @@ module nkr_mac_array #(
   localparam LAYER_RE_TERMS = 2 * NKR_LANES + 1;
   localparam LAYER_IM_TERMS = 2 * NKR_LANES;
   localparam integer LAYER_NEG_COUNT = NKR_LANES;
-  localparam [MAC_SUM_W-1:0] LAYER_NEG_ONES = {{(MAC_SUM_W - 32) {1'b0}}, LAYER_NEG_COUNT[31:0]};
+  localparam [MAC_LSUM_W-1:0] LAYER_NEG_ONES = {{(MAC_LSUM_W - 32) {1'b0}}, LAYER_NEG_COUNT[31:0]};
 
   generate
     for (layer = 0; layer < NKR_LAYERS; layer = layer + 1) begin : g_layer_tree
-      wire [LAYER_RE_TERMS*MAC_SUM_W-1:0] mac_re_terms_s2;
-      wire [LAYER_IM_TERMS*MAC_SUM_W-1:0] mac_im_terms_s2;
+      wire [LAYER_RE_TERMS*MAC_LSUM_W-1:0] mac_re_terms_s2;
+      wire [LAYER_IM_TERMS*MAC_LSUM_W-1:0] mac_im_terms_s2;
 
       for (lane = 0; lane < NKR_LANES; lane = lane + 1) begin : g_term
         localparam CMAC = layer * NKR_LANES + lane;
@@ -125,30 +130,30 @@ module nkr_mac_array #(
         wire [MAC_PROD_W-1:0] mac_ri = mac_prod_ri_s2[CMAC*MAC_PROD_W+:MAC_PROD_W];
         wire [MAC_PROD_W-1:0] mac_ir = mac_prod_ir_s2[CMAC*MAC_PROD_W+:MAC_PROD_W];
 
-        assign mac_re_terms_s2[(2*lane)*MAC_SUM_W+:MAC_SUM_W] = {
-          {(MAC_SUM_W - MAC_PROD_W) {mac_rr[MAC_PROD_W-1]}}, mac_rr
+        assign mac_re_terms_s2[(2*lane)*MAC_LSUM_W+:MAC_LSUM_W] = {
+          {(MAC_LSUM_W - MAC_PROD_W) {mac_rr[MAC_PROD_W-1]}}, mac_rr
         };
-        assign mac_re_terms_s2[(2*lane+1)*MAC_SUM_W+:MAC_SUM_W] = ~{
-          {(MAC_SUM_W - MAC_PROD_W) {mac_ii[MAC_PROD_W-1]}}, mac_ii
+        assign mac_re_terms_s2[(2*lane+1)*MAC_LSUM_W+:MAC_LSUM_W] = ~{
+          {(MAC_LSUM_W - MAC_PROD_W) {mac_ii[MAC_PROD_W-1]}}, mac_ii
         };
-        assign mac_im_terms_s2[(2*lane)*MAC_SUM_W+:MAC_SUM_W] = {
-          {(MAC_SUM_W - MAC_PROD_W) {mac_ri[MAC_PROD_W-1]}}, mac_ri
+        assign mac_im_terms_s2[(2*lane)*MAC_LSUM_W+:MAC_LSUM_W] = {
+          {(MAC_LSUM_W - MAC_PROD_W) {mac_ri[MAC_PROD_W-1]}}, mac_ri
         };
-        assign mac_im_terms_s2[(2*lane+1)*MAC_SUM_W+:MAC_SUM_W] = {
-          {(MAC_SUM_W - MAC_PROD_W) {mac_ir[MAC_PROD_W-1]}}, mac_ir
+        assign mac_im_terms_s2[(2*lane+1)*MAC_LSUM_W+:MAC_LSUM_W] = {
+          {(MAC_LSUM_W - MAC_PROD_W) {mac_ir[MAC_PROD_W-1]}}, mac_ir
         };
       end
 
-      assign mac_re_terms_s2[(2*NKR_LANES)*MAC_SUM_W+:MAC_SUM_W] = LAYER_NEG_ONES;
+      assign mac_re_terms_s2[(2*NKR_LANES)*MAC_LSUM_W+:MAC_LSUM_W] = LAYER_NEG_ONES;
 
-      wire [MAC_SUM_W-1:0] mac_re_save_s2;
-      wire [MAC_SUM_W-1:0] mac_re_carry_s2;
-      wire [MAC_SUM_W-1:0] mac_im_save_s2;
-      wire [MAC_SUM_W-1:0] mac_im_carry_s2;
+      wire [MAC_LSUM_W-1:0] mac_re_save_s2;
+      wire [MAC_LSUM_W-1:0] mac_re_carry_s2;
+      wire [MAC_LSUM_W-1:0] mac_im_save_s2;
+      wire [MAC_LSUM_W-1:0] mac_im_carry_s2;
 
       nkr_mac_csa #(
           .TERMS(LAYER_RE_TERMS),
-          .WIDTH(MAC_SUM_W)
+          .WIDTH(MAC_LSUM_W)
       ) u_re_csa (
           .csa_terms(mac_re_terms_s2),
           .csa_sum  (mac_re_save_s2),
@@ -157,7 +162,7 @@ module nkr_mac_array #(
 
       nkr_mac_csa #(
           .TERMS(LAYER_IM_TERMS),
-          .WIDTH(MAC_SUM_W)
+          .WIDTH(MAC_LSUM_W)
       ) u_im_csa (
           .csa_terms(mac_im_terms_s2),
           .csa_sum  (mac_im_save_s2),
@@ -165,10 +170,10 @@ module nkr_mac_array #(
       );
 
       // Carry-save pair
-      reg [MAC_SUM_W-1:0] mac_re_save_s3;
-      reg [MAC_SUM_W-1:0] mac_re_carry_s3;
-      reg [MAC_SUM_W-1:0] mac_im_save_s3;
-      reg [MAC_SUM_W-1:0] mac_im_carry_s3;
+      reg [MAC_LSUM_W-1:0] mac_re_save_s3;
+      reg [MAC_LSUM_W-1:0] mac_re_carry_s3;
+      reg [MAC_LSUM_W-1:0] mac_im_save_s3;
+      reg [MAC_LSUM_W-1:0] mac_im_carry_s3;
 
       always @(posedge clk) begin
         if (mac_layer_s2) begin
@@ -180,8 +185,8 @@ module nkr_mac_array #(
       end
 
       // Carry-propagate add
-      reg [MAC_SUM_W-1:0] mac_re_s4;
-      reg [MAC_SUM_W-1:0] mac_im_s4;
+      reg [MAC_LSUM_W-1:0] mac_re_s4;
+      reg [MAC_LSUM_W-1:0] mac_im_s4;
 
       always @(posedge clk) begin
         if (mac_layer_s3) begin
@@ -190,8 +195,8 @@ module nkr_mac_array #(
         end
       end
 
-      assign mac_layer_re_s4[layer*MAC_SUM_W+:MAC_SUM_W] = mac_re_s4;
-      assign mac_layer_im_s4[layer*MAC_SUM_W+:MAC_SUM_W] = mac_im_s4;
+      assign mac_layer_re_s4[layer*MAC_LSUM_W+:MAC_LSUM_W] = mac_re_s4;
+      assign mac_layer_im_s4[layer*MAC_LSUM_W+:MAC_LSUM_W] = mac_im_s4;
     end
   endgenerate
 
@@ -210,22 +215,22 @@ module nkr_mac_array #(
 
       for (layer = 0; layer < NKR_LAYERS; layer = layer + 1) begin : g_term
         localparam CMAC = layer * NKR_LANES + lane;
-        wire [MAC_PROD_W-1:0] mac_rr = mac_prod_rr_s2[CMAC*MAC_PROD_W+:MAC_PROD_W];
-        wire [MAC_PROD_W-1:0] mac_ii = mac_prod_ii_s2[CMAC*MAC_PROD_W+:MAC_PROD_W];
-        wire [MAC_PROD_W-1:0] mac_ri = mac_prod_ri_s2[CMAC*MAC_PROD_W+:MAC_PROD_W];
-        wire [MAC_PROD_W-1:0] mac_ir = mac_prod_ir_s2[CMAC*MAC_PROD_W+:MAC_PROD_W];
+        wire [MAC_DL_PROD_W-1:0] mac_rr = mac_prod_rr_s2[CMAC*MAC_PROD_W+:MAC_DL_PROD_W];
+        wire [MAC_DL_PROD_W-1:0] mac_ii = mac_prod_ii_s2[CMAC*MAC_PROD_W+:MAC_DL_PROD_W];
+        wire [MAC_DL_PROD_W-1:0] mac_ri = mac_prod_ri_s2[CMAC*MAC_PROD_W+:MAC_DL_PROD_W];
+        wire [MAC_DL_PROD_W-1:0] mac_ir = mac_prod_ir_s2[CMAC*MAC_PROD_W+:MAC_DL_PROD_W];
 
         assign mac_re_terms_s2[(2*layer)*MAC_SUM_W+:MAC_SUM_W] = {
-          {(MAC_SUM_W - MAC_PROD_W) {mac_rr[MAC_PROD_W-1]}}, mac_rr
+          {(MAC_SUM_W - MAC_DL_PROD_W) {mac_rr[MAC_DL_PROD_W-1]}}, mac_rr
         };
         assign mac_re_terms_s2[(2*layer+1)*MAC_SUM_W+:MAC_SUM_W] = ~{
-          {(MAC_SUM_W - MAC_PROD_W) {mac_ii[MAC_PROD_W-1]}}, mac_ii
+          {(MAC_SUM_W - MAC_DL_PROD_W) {mac_ii[MAC_DL_PROD_W-1]}}, mac_ii
         };
         assign mac_im_terms_s2[(2*layer)*MAC_SUM_W+:MAC_SUM_W] = {
-          {(MAC_SUM_W - MAC_PROD_W) {mac_ri[MAC_PROD_W-1]}}, mac_ri
+          {(MAC_SUM_W - MAC_DL_PROD_W) {mac_ri[MAC_DL_PROD_W-1]}}, mac_ri
         };
         assign mac_im_terms_s2[(2*layer+1)*MAC_SUM_W+:MAC_SUM_W] = {
-          {(MAC_SUM_W - MAC_PROD_W) {mac_ir[MAC_PROD_W-1]}}, mac_ir
+          {(MAC_SUM_W - MAC_DL_PROD_W) {mac_ir[MAC_DL_PROD_W-1]}}, mac_ir
         };
       end
 

@@ -25,7 +25,7 @@ module nkr_mac_round #(
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
 
-  localparam MAC_SUM_W = 2 * NKR_EST_W + 5;
+  localparam MAC_SUM_W = NKR_MU_W + NKR_EST_W + 5;
   localparam MAC_SHIFT_W = NKR_IR_GSH_W;
   localparam MAC_V_W = MAC_SUM_W + 1;
 

@@ -33,7 +33,7 @@ module nkr_mac_wreg #(
 
   localparam MAC_ROW_IDX_W = (NKR_LAYERS > 1) ? $clog2(NKR_LAYERS) : 1;
   localparam MAC_SHIFT_W = NKR_IR_GSH_W;
-  localparam MAC_MU_W = NKR_LANES * NKR_WORD_W;
+  localparam MAC_MU_W = NKR_LANES * NKR_MU_CW;
   localparam CMACS = NKR_LAYERS * NKR_LANES;
   localparam SETS = 2;
 
@@ -52,7 +52,7 @@ module nkr_mac_wreg #(
   input mac_gen_s0;
   input mac_set_s0;
   input [NKR_BEAT_IDX_W-1:0] mac_beat_s0;
-  output [CMACS*NKR_WORD_W-1:0] mac_wsel_s0;
+  output [CMACS*NKR_MU_CW-1:0] mac_wsel_s0;
   output [NKR_LAYERS*MAC_SHIFT_W-1:0] mac_shift_s0;
   input mac_set_s6;
   output [NKR_META_W-1:0] mac_meta_s6;
@@ -149,8 +149,16 @@ module nkr_mac_wreg #(
           end
         end
 
-        assign mac_wsel_s0[(layer*NKR_LANES+lane)*NKR_WORD_W+:NKR_WORD_W] = mac_gen_s0
-            ? mac_mu[layer*MAC_MU_W+lane*NKR_WORD_W+:NKR_WORD_W] : mac_pick;
+        // Weight sign-extended to the mu width
+        wire [NKR_MU_CW-1:0] mac_pick_wide = {
+          {(NKR_MU_W - NKR_EST_W) {mac_pick[NKR_WORD_W-1]}},
+          mac_pick[NKR_WORD_W-1:NKR_EST_W],
+          {(NKR_MU_W - NKR_EST_W) {mac_pick[NKR_EST_W-1]}},
+          mac_pick[NKR_EST_W-1:0]
+        };
+
+        assign mac_wsel_s0[(layer*NKR_LANES+lane)*NKR_MU_CW+:NKR_MU_CW] = mac_gen_s0
+            ? mac_mu[layer*MAC_MU_W+lane*NKR_MU_CW+:NKR_MU_CW] : mac_pick_wide;
       end
 
       localparam WSH_OFS = layer * NKR_MT_LAYER_W + NKR_MT_WSH_LSB;

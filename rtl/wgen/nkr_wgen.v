@@ -87,7 +87,8 @@ module nkr_wgen #(
   localparam ROW_IDX_W = (NKR_LAYERS > 1) ? $clog2(NKR_LAYERS) : 1;
   localparam ROW_CNT_W = $clog2(NKR_LAYERS + 1);
   localparam FIELDS_W = NKR_LAYERS * NKR_IB_FIELD_W;
-  localparam MU_W = NKR_LANES * NKR_WORD_W;
+  localparam MU_W = NKR_LANES * NKR_MU_CW;
+  localparam LANE_ROW_W = NKR_LANES * NKR_WORD_W;
 
   input clk;
   input rst_n;
@@ -151,7 +152,7 @@ module nkr_wgen #(
   output [NKR_IR_GSH_W-1:0] wgen_mac_mu_gsh;
   output wgen_mac_row_valid;
   input mac_wgen_row_ready;
-  output [MU_W-1:0] wgen_mac_row_data;
+  output [LANE_ROW_W-1:0] wgen_mac_row_data;
   input mac_wgen_col_valid;
   input [NKR_ROW_W-1:0] mac_wgen_col_data;
   input [NKR_LAYERS-1:0] mac_wgen_col_sat;

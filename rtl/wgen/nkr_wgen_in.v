@@ -51,10 +51,10 @@ module nkr_wgen_in #(
   localparam FIELD_CNT_W = $clog2(NKR_IB_FIELD_BEATS + 1);
   localparam RBEAT_W = (NKR_IB_ROW_BEATS > 1) ? $clog2(NKR_IB_ROW_BEATS) : 1;
   localparam FIELDS_W = NKR_LAYERS * NKR_IB_FIELD_W;
-  localparam STG_W = NKR_IB_WORDS * NKR_WORD_W;
+  localparam STG_W = NKR_IB_WORDS * NKR_MU_CW;
   localparam STG_DEPTH = CTXS * NKR_LAYERS;
   localparam STG_ADDR_W = ROW_IDX_W + 1;
-  localparam MU_W = NKR_LANES * NKR_WORD_W;
+  localparam MU_W = NKR_LANES * NKR_MU_CW;
 
   localparam [ROW_CNT_W-1:0] ROW_CNT_ONE = 1;
   localparam [FIELD_CNT_W-1:0] FIELD_CNT_ONE = 1;
@@ -69,7 +69,7 @@ module nkr_wgen_in #(
   input rst_n;
   input inv_wgen_valid;
   output wgen_inv_ready;
-  // The top bit of a beat carries no field
+  // The top bits of a beat carry no field
   /* verilator lint_off UNUSEDSIGNAL */
   input [NKR_TREE_W-1:0] inv_wgen_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -310,7 +310,7 @@ module nkr_wgen_in #(
   generate
     if (NKR_LAYERS < NKR_LANES) begin : g_pad
       assign wgen_stg_rd_data = {
-        {((NKR_LANES - NKR_LAYERS) * NKR_WORD_W) {1'b0}}, wgen_stg_row[NKR_LAYERS*NKR_WORD_W-1:0]
+        {((NKR_LANES - NKR_LAYERS) * NKR_MU_CW) {1'b0}}, wgen_stg_row[NKR_LAYERS*NKR_MU_CW-1:0]
       };
     end else begin : g_full
       assign wgen_stg_rd_data = wgen_stg_row[MU_W-1:0];

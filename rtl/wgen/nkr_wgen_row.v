@@ -47,7 +47,8 @@ module nkr_wgen_row #(
   localparam ROW_IDX_W = (NKR_LAYERS > 1) ? $clog2(NKR_LAYERS) : 1;
   localparam ROW_CNT_W = $clog2(NKR_LAYERS + 1);
   localparam FIELDS_W = NKR_LAYERS * NKR_IB_FIELD_W;
-  localparam MU_W = NKR_LANES * NKR_WORD_W;
+  localparam MU_W = NKR_LANES * NKR_MU_CW;
+  localparam LANE_ROW_W = NKR_LANES * NKR_WORD_W;
   localparam ANT_CNT_W = $clog2(NKR_ANTENNAS + 1);
 
   // Estimate quads buffered or in flight
@@ -106,7 +107,7 @@ module nkr_wgen_row #(
   output reg [NKR_IR_GSH_W-1:0] wgen_mac_mu_gsh;
   output wgen_mac_row_valid;
   input mac_wgen_row_ready;
-  output [MU_W-1:0] wgen_mac_row_data;
+  output [LANE_ROW_W-1:0] wgen_mac_row_data;
   input wgen_wb_quad_done;
 
   // --------------------------------------------------------------------------
@@ -199,7 +200,7 @@ module nkr_wgen_row #(
   reg [ANT_CNT_W-1:0] wgen_rows_taken_q;
   reg [CREDIT_W-1:0] wgen_credit_used_q;
   reg wgen_row_valid_q;
-  reg [MU_W-1:0] wgen_row_data_q;
+  reg [LANE_ROW_W-1:0] wgen_row_data_q;
 
   wire [FIELDS_W-1:0] wgen_arr_fields = wgen_ctx_fields[wgen_arr_ctx_q*FIELDS_W+:FIELDS_W];
   wire [ROW_CNT_W-1:0] wgen_arr_rows_in = wgen_ctx_rows[wgen_arr_ctx_q*ROW_CNT_W+:ROW_CNT_W];
@@ -300,8 +301,8 @@ module nkr_wgen_row #(
   // --------------------------------------------------------------------------
   // Pre-shift of the row, u_j = sat_18(conj(h_j) << c_j)
   // --------------------------------------------------------------------------
-  wire [NKR_ROW_W-1:0] wgen_head_row = wgen_qbuf_head[wgen_quad_row_q*NKR_ROW_W+:NKR_ROW_W];
-  wire [     MU_W-1:0] wgen_row_u;
+  wire [ NKR_ROW_W-1:0] wgen_head_row = wgen_qbuf_head[wgen_quad_row_q*NKR_ROW_W+:NKR_ROW_W];
+  wire [LANE_ROW_W-1:0] wgen_row_u;
 
   genvar lane;
   generate

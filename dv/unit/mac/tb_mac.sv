@@ -90,7 +90,7 @@ module tb_mac
   logic [              1:0] wgen_mac_ld_status;
   logic                     wgen_mac_mu_valid;
   logic [           LW-1:0] wgen_mac_mu_row;
-  logic [ LANES*WORD_W-1:0] wgen_mac_mu_data;
+  logic [  LANES*MU_CW-1:0] wgen_mac_mu_data;
   logic [              6:0] wgen_mac_mu_gsh;
   logic                     wgen_mac_row_valid;
   logic                     mac_wgen_row_ready;
@@ -431,11 +431,11 @@ module tb_mac
         mu_re[l] = new[L];
         mu_im[l] = new[L];
         for (int j = 0; j < L; j++) begin
-          mu_re[l][j] = rng_w18(1'b1);
-          mu_im[l][j] = rng_w18(1'b1);
+          mu_re[l][j] = rng_w20(1'b1);
+          mu_im[l][j] = rng_w20(1'b1);
         end
         gsh[l] = force_sat ?
-            rng_range(0, 24) : (rng_chance(10) ? rng_range(0, 127) : rng_range(26, 40));
+            rng_range(0, 26) : (rng_chance(10) ? rng_range(0, 127) : rng_range(28, 42));
       end
       u_re = new[rows];
       u_im = new[rows];
@@ -470,10 +470,18 @@ module tb_mac
   exp_col_c   col_q        [$];
   int         cols_checked;
   int         sat_cols;
+  int         mu_pos_max_sent;
+  int         mu_neg_max_sent;
 
   function automatic logic [LANES*WORD_W-1:0] pack_lanes(int re[], int im[]);
     logic [LANES*WORD_W-1:0] v = '0;
     for (int j = 0; j < L; j++) v[WORD_W*j+:WORD_W] = word(re[j], im[j]);
+    return v;
+  endfunction
+
+  function automatic logic [LANES*MU_CW-1:0] pack_mu(int re[], int im[]);
+    logic [LANES*MU_CW-1:0] v = '0;
+    for (int j = 0; j < L; j++) v[MU_CW*j+:MU_CW] = mu_word(re[j], im[j]);
     return v;
   endfunction
 
@@ -511,8 +519,13 @@ module tb_mac
           wgen_mac_row_valid <= 1'b0;
           wgen_mac_mu_valid  <= 1'b1;
           wgen_mac_mu_row    <= gj_mu[LW-1:0];
-          wgen_mac_mu_data   <= pack_lanes(gj.mu_re[gj_mu], gj.mu_im[gj_mu]);
+          wgen_mac_mu_data   <= pack_mu(gj.mu_re[gj_mu], gj.mu_im[gj_mu]);
           wgen_mac_mu_gsh    <= gj.gsh[gj_mu][6:0];
+          for (int k = 0; k < L; k++) begin
+            mu_pos_max_sent += int'(gj.mu_re[gj_mu][k] == MU_MAX) + int'(gj.mu_im[gj_mu][k] == MU_MAX);
+            mu_neg_max_sent += int'(gj.mu_re[gj_mu][k] == -MU_MAX)
+                + int'(gj.mu_im[gj_mu][k] == -MU_MAX);
+          end
           gj_mu++;
           if (gj_mu == L) gstate = G_ROWS;
         end
@@ -703,9 +716,11 @@ module tb_mac
 
   // Rows that land exactly on and next to the saturation limits, with and
   // without a rounding carry: mu passes u_0 + m_l * u_1 through, gsh_l is 0
-  // or 1, and u_0, u_1 walk a list of edge values
+  // or 1, and u_0, u_1 walk a list of edge values. The mu extremes
+  // +-(2^19 - 1) and -2^19 clamp unless u_1 is small.
   task automatic queue_edge_job();
     int edges[8] = '{131071, -131071, 65536, -65536, 65535, 1, -1, 0};
+    int mu_edges[6] = '{1, 2, -131072, MU_MAX, -MU_MAX, -MU_MAX - 1};
     gen_job_c j = new(NKR_ANTENNAS, 1'b0);
     for (int l = 0; l < L; l++) begin
       for (int k = 0; k < L; k++) begin
@@ -713,7 +728,7 @@ module tb_mac
         j.mu_im[l][k] = 0;
       end
       j.mu_re[l][0] = 1;
-      if (L > 1) j.mu_re[l][1] = (l % 3 == 0) ? 1 : ((l % 3 == 1) ? 2 : -131072);
+      if (L > 1) j.mu_re[l][1] = mu_edges[l%6];
       j.gsh[l] = l % 2;
     end
     for (int r = 0; r < NKR_ANTENNAS; r++) begin
@@ -816,6 +831,8 @@ module tb_mac
     res_accepted       = 0;
     cols_checked       = 0;
     sat_cols           = 0;
+    mu_pos_max_sent    = 0;
+    mu_neg_max_sent    = 0;
     dl_checked         = 0;
     load_ready_percent = 100;
     load_gap_percent   = 0;
@@ -963,6 +980,9 @@ module tb_mac
     while (!split_done) @(posedge clk);
     if (split_errors != 0) error($sformatf("%0d split mismatches", split_errors));
     if (res_count == 0 || cols_checked == 0 || dl_checked == 0) error("a path was never exercised");
+    $display("mu extremes sent: %0d at +(2^19 - 1), %0d at -(2^19 - 1)", mu_pos_max_sent,
+             mu_neg_max_sent);
+    if (mu_pos_max_sent == 0 || mu_neg_max_sent == 0) error("a mu extreme was never sent");
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;

@@ -11,6 +11,9 @@ package tb_mac_pkg;
   localparam int WORD_W = 36;
   localparam int EST_W = 18;
   localparam int EST_MAX = 131071;
+  localparam int MU_W = 20;
+  localparam int MU_CW = 40;
+  localparam int MU_MAX = 524287;
   localparam int PART_W = 24;
   localparam int SUM_W = 41;
   localparam int MT_LAYER_W = 70;
@@ -77,6 +80,16 @@ package tb_mac_pkg;
     return rng_range(-EST_MAX, EST_MAX);
   endfunction
 
+  // 20-bit mu, with the extremes drawn more often than uniform
+  function automatic int rng_w20(bit allow_min);
+    int pick = rng_range(0, 19);
+    if (pick == 0) return MU_MAX;
+    if (pick == 1) return -MU_MAX;
+    if (pick == 2) return 0;
+    if (pick == 3) return allow_min ? -MU_MAX - 1 : rng_range(-EST_MAX, EST_MAX);
+    return rng_range(-MU_MAX, MU_MAX);
+  endfunction
+
   function automatic int rng_s16();
     int pick = rng_range(0, 19);
     if (pick == 0) return 32767;
@@ -119,6 +132,12 @@ package tb_mac_pkg;
   function automatic logic [WORD_W-1:0] word(int re, int im);
     logic [EST_W-1:0] r = re[EST_W-1:0];
     logic [EST_W-1:0] i = im[EST_W-1:0];
+    return {i, r};
+  endfunction
+
+  function automatic logic [MU_CW-1:0] mu_word(int re, int im);
+    logic [MU_W-1:0] r = re[MU_W-1:0];
+    logic [MU_W-1:0] i = im[MU_W-1:0];
     return {i, r};
   endfunction
 

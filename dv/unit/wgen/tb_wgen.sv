@@ -24,7 +24,7 @@ module tb_wgen
   localparam int META_W = MT_LAYER_W * L + 32;
   localparam int SLOT_W = $clog2(NKR_PRBS / 2 + 8);
   localparam int FB = (L + 2) / 3;
-  localparam int RB = (L + 6) / 7;
+  localparam int RB = (L + 5) / 6;
   localparam int LINE_INTERVAL = (NB > 4) ? NB : 4;
   localparam int BUDGET = 100;
 
@@ -116,7 +116,7 @@ module tb_wgen
   logic [              1:0] wgen_mac_ld_status;
   logic                     wgen_mac_mu_valid;
   logic [           LW-1:0] wgen_mac_mu_row;
-  logic [ LANES*WORD_W-1:0] wgen_mac_mu_data;
+  logic [  LANES*MU_CW-1:0] wgen_mac_mu_data;
   logic [              6:0] wgen_mac_mu_gsh;
   logic                     wgen_mac_row_valid;
   logic                     mac_wgen_row_ready;
@@ -398,11 +398,11 @@ module tb_wgen
       g.mu_re[l] = new[L];
       g.mu_im[l] = new[L];
       for (int j = 0; j < L; j++) begin
-        g.mu_re[l][j] = rng_w18(1'b1);
-        g.mu_im[l][j] = rng_w18(1'b1);
+        g.mu_re[l][j] = rng_w20(1'b0);
+        g.mu_im[l][j] = rng_w20(1'b0);
       end
       g.csh[l]  = rng_chance(5) ? rng_range(0, 31) : rng_range(0, 3);
-      g.gsh[l]  = force_sat ? rng_range(10, 18) : rng_range(22, 30);
+      g.gsh[l]  = force_sat ? rng_range(12, 20) : rng_range(24, 32);
       g.wsh[l]  = rng_range(12, 24);
       g.beta[l] = 24'(rng_next());
       g.bias[l] = 24'(rng_next());
@@ -489,6 +489,8 @@ module tb_wgen
   bit        inv_active;
   int        inv_percent;
   bit        inv_preload;
+  int        mu_pos_max_sent = 0;
+  int        mu_neg_max_sent = 0;
 
   function automatic logic [255:0] garbage();
     logic [255:0] v;
@@ -534,8 +536,14 @@ module tb_wgen
       for (int k = 0; k < RB; k++) begin
         inv_beat_c mb = new();
         mb.data = garbage();
-        for (int w = 0; w < 7; w++) begin
-          if (7 * k + w < L) mb.data[36*w+:36] = word(g.mu_re[l][7*k+w], g.mu_im[l][7*k+w]);
+        for (int w = 0; w < 6; w++) begin
+          if (6 * k + w < L) begin
+            int re = g.mu_re[l][6*k+w];
+            int im = g.mu_im[l][6*k+w];
+            mb.data[40*w+:40] = mu_word(re, im);
+            mu_pos_max_sent += int'(re == MU_MAX) + int'(im == MU_MAX);
+            mu_neg_max_sent += int'(re == -MU_MAX) + int'(im == -MU_MAX);
+          end
         end
         mb.last = (l == L - 1) && (k == RB - 1);
         mb.key  = key;
@@ -1038,6 +1046,9 @@ module tb_wgen
             "%0d saturation events for %0d saturated bundles", sat_events, sat_expected_events));
     $display("events: %0d weight saturation pulses, %0d generation mismatches, %0d results",
              sat_events, mism_events, res_count);
+    $display("mu extremes sent: %0d at +(2^19 - 1), %0d at -(2^19 - 1)", mu_pos_max_sent,
+             mu_neg_max_sent);
+    if (mu_pos_max_sent == 0 || mu_neg_max_sent == 0) error("a mu extreme was never sent");
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
