@@ -19,7 +19,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 # Yosys and the flow hang in abc under a long TMPDIR.
 export TMPDIR  := /tmp
 
-.PHONY: all lint test elab synth synth-probe flow_home model format-check clean FORCE
+.PHONY: all lint test elab synth synth-probe flow_home model numerics format-check clean FORCE
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -89,7 +89,7 @@ format-check:
 # lists the sources (paths from the repository root, DPI C or C++ included,
 # tb_T.sv added last unless listed), seeds.txt the fixed seeds and
 # vflags.txt extra Verilator flags.
-UNIT_TESTS := common ing che wst gram mac wgen post seq
+UNIT_TESTS := common ing che wst gram inv mac wgen post seq
 TOP_TESTS  :=
 
 TEST_TIMEOUT ?= 900
@@ -120,6 +120,21 @@ test-%: $(BUILD_DIR)/test/%/result
 
 $(BUILD_DIR)/test/%/result: FORCE
 	@dv/bin/run_test $* $(call test_dir,$*) $(@D) $(KNOWN_FAILURES)
+
+# ----------------------------------------------------------------------------
+# Inverter numerics study and model cross-check (outside CI, about 12 min)
+# ----------------------------------------------------------------------------
+NUMERICS_DIR := $(BUILD_DIR)/numerics
+CC           ?= cc
+
+numerics:
+	@mkdir -p $(NUMERICS_DIR)
+	$(CC) -O2 -std=gnu11 -I. -o $(NUMERICS_DIR)/nkr_numerics \
+	  dv/numerics/nkr_numerics.c dv/numerics/nkr_inv_ref.c -lm
+	$(NUMERICS_DIR)/nkr_numerics --trials 40 | tee $(NUMERICS_DIR)/numerics.txt
+	$(CC) -O2 -std=gnu11 -I. -o $(NUMERICS_DIR)/nkr_inv_xchk \
+	  dv/numerics/nkr_inv_xchk.c dv/numerics/nkr_inv_ref.c dv/model/nkr_model_inv.c -lm
+	$(NUMERICS_DIR)/nkr_inv_xchk --trials 20000
 
 # ----------------------------------------------------------------------------
 # Elaboration checks
@@ -174,21 +189,9 @@ $(PROBE_DIR)/rows/%: flow_home FORCE
 # ----------------------------------------------------------------------------
 # Protocol models
 # ----------------------------------------------------------------------------
-MODELS        := $(basename $(notdir $(wildcard dv/protocol/*.m)))
-MODEL_TIMEOUT ?= 300
-
-model: $(MODELS:%=$(BUILD_DIR)/model/%.run)
-	@if [ -z "$(MODELS)" ]; then echo "No Murphi model in dv/protocol" >&2; exit 1; fi
-
-.PRECIOUS: $(BUILD_DIR)/model/%
-
-$(BUILD_DIR)/model/%: dv/protocol/%.m
-	@mkdir -p $(@D)
-	$(RUMUR) $< -o $@.c
-	$(CC) -O2 -mcx16 -o $@ $@.c -lpthread
-
-$(BUILD_DIR)/model/%.run: $(BUILD_DIR)/model/% FORCE
-	timeout $(MODEL_TIMEOUT) $< | tee $@.log
+model:
+	@command -v $(RUMUR) >/dev/null || { echo "rumur is missing (apt-get install rumur)" >&2; exit 1; }
+	@dv/bin/run_models $(BUILD_DIR)/model
 
 # ----------------------------------------------------------------------------
 # Housekeeping

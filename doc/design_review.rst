@@ -100,7 +100,8 @@ The findings and their resolutions are listed below.
        to load, and slots come from a free set with a per-generation map
        (R-18). Any RE that still finds another generation is zeroed and
        flagged.
-     - Murphi weight-store model (make model); DL tests (not yet written).
+     - make model (wst and wst_nolead runs); wst unit test of pins; DL tests
+       (not yet written).
    * - R-10
      - A pilot dropped at a leaf of a depth-two tree deadlocked the middle
        chip or mixed generations.
@@ -124,8 +125,8 @@ The findings and their resolutions are listed below.
      - high
      - INIT and INIT-ACK with a reset epoch, one flush per new epoch, frames
        tagged with the epoch (see R-15).
-     - Murphi link model (make model); 2- and 4-chip core reset tests (not
-       yet written).
+     - make model (link run with resets of either end); 2- and 4-chip core
+       reset tests (not yet written).
    * - R-13
      - The four-chip budget had 83 cycles of slack with inv at 100 % load,
        so one replay made every later bundle late.
@@ -146,10 +147,12 @@ The findings and their resolutions are listed below.
        partner took the new INIT for a repeat, never flushed, and the link
        hung.
      - high
-     - The port leaving reset learns the last epoch its partner saw and
-       chooses a different one before INIT, as the tree port document
-       states.
-     - Murphi link model with the epoch cleared by reset (make model).
+     - A port leaving reset stays quiet for longer than a round trip, then
+       learns the last epoch its partner saw and takes the next one, as the
+       tree port document states. The echo alone is not enough (case L2).
+     - make model: link_rule0 shows the failure with the epoch cleared by
+       reset, link_rule1 shows the echo alone failing, link passes with the
+       fix.
    * - R-16
      - An 18-bit D with row exponents alone reached only about -38 dB with
        one layer 30 dB weaker than the others.
@@ -171,8 +174,8 @@ The findings and their resolutions are listed below.
      - high
      - Slots come from a free set with a bundle-to-slot map per generation,
        and a bound DL symbol pins its remaining bundles.
-     - Murphi weight-store model; wst unit test of pins; DL reconfiguration
-       test (not yet written).
+     - make model (wst run); wst unit test of pins; DL reconfiguration test
+       (not yet written).
    * - R-19
      - Shadow registers committed at every slot change, so a tree could run
        one slot with mixed configurations without a flag.

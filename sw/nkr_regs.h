@@ -201,7 +201,7 @@
 #define NKR_RST_L                  4u
 #define NKR_RST_F                  4u
 #define NKR_RST_GAIN_REF           0u
-#define NKR_RST_FLOOR              0x0800u
+#define NKR_RST_FLOOR              0x0400u
 #define NKR_RST_ZF_TH              0x0010u
 #define NKR_RST_MM_TH              0x0200u
 #define NKR_RST_TIMEOUT            4096u
