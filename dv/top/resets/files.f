@@ -1,0 +1,3 @@
++incdir+rtl/include
+-f rtl/nkr.f
+-f dv/top/common/tb.f
