@@ -19,7 +19,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 # Yosys and the flow hang in abc under a long TMPDIR.
 export TMPDIR  := /tmp
 
-.PHONY: all lint test elab synth synth-probe flow_home model numerics format-check clean FORCE
+.PHONY: all accept lint test elab synth synth-probe flow_home model numerics format-check clean FORCE
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -90,13 +90,17 @@ format-check:
 # tb_T.sv added last unless listed), seeds.txt the fixed seeds and
 # vflags.txt extra Verilator flags.
 UNIT_TESTS := common ing che wst gram inv mac wgen post seq
-TOP_TESTS  :=
+TOP_TESTS  := smoke uc1_short corners resets backpressure regs sweep_a16_l4 sweep_a32_l8 \
+              sweep_a64_l8
+
+# Long acceptance runs, outside CI
+ACCEPT_TESTS := uc1_full
 
 TEST_TIMEOUT ?= 900
 ALL_TESTS    := $(UNIT_TESTS) $(TOP_TESTS)
-TEST_RESULTS := $(ALL_TESTS:%=$(BUILD_DIR)/test/%/result)
+TEST_RESULTS := $(ALL_TESTS:%=$(BUILD_DIR)/test/%/result) $(BUILD_DIR)/test/numpy/result
 
-test_dir = $(if $(filter $(1),$(TOP_TESTS)),dv/top/$(1),dv/unit/$(1))
+test_dir = $(if $(filter $(1),$(TOP_TESTS) $(ACCEPT_TESTS)),dv/top/$(1),dv/unit/$(1))
 
 # C and C++ sources are compiled inside the build folder, so they include
 # project headers by their path from the repository root.
@@ -117,6 +121,15 @@ test: $(TEST_RESULTS)
 
 test-%: $(BUILD_DIR)/test/%/result
 	@true
+
+# The model's double-precision path against NumPy's linear solver
+$(BUILD_DIR)/test/numpy/result: FORCE
+	@mkdir -p $(@D)
+	@if python3 dv/model/check_numpy.py > $(@D)/numpy.log 2>&1; then \
+	  echo "PASS numpy:1" | tee $@; else echo "FAIL numpy:1 (see $(@D)/numpy.log)" | tee $@; fi
+
+accept: $(ACCEPT_TESTS:%=$(BUILD_DIR)/test/%/result)
+	@cat $^
 
 $(BUILD_DIR)/test/%/result: FORCE
 	@dv/bin/run_test $* $(call test_dir,$*) $(@D) $(KNOWN_FAILURES)

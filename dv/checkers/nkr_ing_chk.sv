@@ -36,7 +36,7 @@ module nkr_ing_chk #(
   `include "nkr_build.vh"
 
   localparam logic [31:0] ERR_USED = (32'd1 << NKR_ERR_FRAMING) | (32'd1 << NKR_ERR_IN_SAT) |
-                                     (32'd1 << NKR_ERR_FIFO_OVF);
+                                     (32'd1 << NKR_ERR_FIFO_OVF) | (32'd1 << NKR_ERR_NO_WEIGHTS);
   localparam logic [15:0] CNT_USED = (16'd1 << NKR_CNT_UL_RE_IN) | (16'd1 << NKR_CNT_FRAMING) |
                                      (16'd1 << NKR_CNT_FIFO_OVF);
 

@@ -331,6 +331,7 @@ module nkr_ing #(
       ing_err[NKR_ERR_FRAMING]  <= ing_framing_now;
       ing_err[NKR_ERR_IN_SAT]   <= ing_re_end_s6 && ing_re_sat_s6;
       ing_err[NKR_ERR_FIFO_OVF] <= fif_drop_s8;
+      ing_err[NKR_ERR_NO_WEIGHTS] <= ing_re_end_s6 && ing_flags_s6[NKR_FL_NO_WEIGHTS];
       ing_cnt                   <= {NKR_CNT_W{1'b0}};
       ing_cnt[NKR_CNT_UL_RE_IN] <= ing_re_end_s6;
       ing_cnt[NKR_CNT_FRAMING]  <= ing_framing_now || ing_framing_owed_q;
