@@ -44,19 +44,17 @@ The failing top-level tests and their reasons are listed below.
 ========================  ====================================================
 test                      reason
 ========================  ====================================================
-smoke, seed 2             a pilot table write right after a core reset waits
-                          for che's 4,096-cycle table clear, longer than the
+smoke and backpressure,   a pilot table write right after a core reset waits
+seed 2                    for che's 4,096-cycle table clear, longer than the
                           testbench's APB wait at the fastest pclk; the
                           interface datasheet (section 7) says the first
                           transfer after a reset is served normally
 corners                   seed 1 missed the NO_WEIGHTS error bit, which ing
                           now raises (not rerun); seed 2 meets the pilot
                           table wait above
-resets                    ul_out_tvalid is seen high at a clock edge while
-                          rst_n is low on seeds 1 and 2, cause not found;
-                          seed 2 also meets the pilot table wait
-sweep_a32_l8              ul_out_tvalid is seen high while rst_n is low,
-                          cause not found
+resets, sweep_a32_l8,     ul_out_tvalid is high at the first clock edge
+sweep_a64_l8              while rst_n is low (below); resets seed 2 also
+                          meets the pilot table wait
 regs                      missed the NO_WEIGHTS error bit and the irq that
                           follows from it (ing now raises it, not rerun), and
                           output RE mismatches after the register sequence
@@ -64,6 +62,14 @@ uc1_full                  the full acceptance run (``make accept``) has not
                           been run on this release, so its figures are not
                           given
 ========================  ====================================================
+
+The first-edge failure comes from the start of simulation from a random state.
+When the core reset synchronizer starts low, its output never falls, so the
+units, whose asynchronous resets act on a falling edge in simulation, reset
+only at the first clock edge instead of before it, and the testbench samples
+their random outputs at that edge. Silicon flops reset on the level. The fix
+(a reset that the synchronizer always drives low at time zero, or a testbench
+check that starts after the first edge) is not made in this release.
 
 The shorter acceptance run ``uc1_short`` passes in ``make test``. On seed 1 it
 measured a bias-free output error of -61.1 dB (target below -45 dB), a SINR
@@ -120,3 +126,5 @@ and are not fixed in this release.
   (1,494 bits an entry) instead of per bundle.
 * The RAM wrappers have no reset, so the control flops of the macro path start
   unknown and read data is undefined until the first read.
+* ``.ci/run`` took 23 minutes on an 8-core machine (``make test`` 22 of
+  them, mostly Verilator builds of the full design), above the ten-minute aim.

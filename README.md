@@ -29,7 +29,7 @@ it does not yet do is listed below and in `doc/known_issues.rst`.
 | part | state |
 | --- | --- |
 | ing, che, wst, gram, inv, wgen, mac, post, seq | built, unit tests pass (`make test`) |
-| one-chip uplink end to end | runs in `nkr_top`; `smoke`, `uc1_short`, `backpressure` and two build sweeps pass, other top-level tests fail as listed in `doc/known_issues.rst` |
+| one-chip uplink end to end | runs in `nkr_top`; `uc1_short`, `regs` and the 16-antenna sweep pass, and other top-level tests fail on some seeds as listed in `doc/known_issues.rst` |
 | tree port (link), downlink (dl) | not built, their top-level ports are held idle |
 
 ## Documents
