@@ -73,8 +73,8 @@ check that starts after the first edge) is not made in this release.
 
 The shorter acceptance run ``uc1_short`` passes in ``make test``. On seed 1 it
 measured a bias-free output error of -61.1 dB (target below -45 dB), a SINR
-error of 0.002 dB (target 0.2 dB), weights ready within 492 cycles of the last
-pilot RE (target 983) and an RE latency of at most 63 cycles (target 737),
+error of 0.002 dB (target 0.2 dB), weights ready within 492 cycles of ``che_done``,
+about 530 cycles after the last pilot RE (target 983) and an RE latency of at most 63 cycles (target 737),
 with no input stall.
 
 The estimate scale F is limited to 2 to 6 by the legality check, while the

@@ -78,7 +78,7 @@ CI runs `.ci/run`, which installs its Debian packages and runs `make lint`,
 | inv, bundle accept interval and latency at 16 layers | 77 cycles (budget 80), 268 cycles (budget 300) | `make test-inv` |
 | top level, bias-free output error, reduced use case 1 run | -61.1 dB (target below -45 dB) | `make test-uc1_short` |
 | top level, SINR error | 0.002 dB (target 0.2 dB) | `make test-uc1_short` |
-| top level, weights ready after the last pilot RE | 492 cycles, 1.0 us (target 2 us) | `make test-uc1_short` |
+| top level, weights ready, measured from `che_done` by bisecting CFG_BTO | 492 cycles, about 1.1 us from the last pilot RE (target 2 us) | `make test-uc1_short` |
 | top level, RE latency | 63 cycles, 128 ns (target 1.5 us) | `make test-uc1_short` |
 | inverter numerics, worst error up to 30 dB condition | -51.5 dB | `make numerics` |
 
