@@ -44,7 +44,12 @@ nkr_env                  configuration, commits, schedule and pilot loading,
 =======================  =====================================================
 
 Every test runs from random initial state (``+verilator+rand+reset+2`` and
-``--x-initial unique``) with assertions on. A watchdog fails the test when the
+``--x-initial unique``) with assertions on. At power-up the clocks run for four
+cycles with both resets high before the resets are asserted. With random
+initial values a reset net that starts low has no falling edge, so its
+asynchronously reset flops would clear only at the first clock edge; the
+sequence gives every reset in the design an edge, and the outputs are checked
+for the whole reset. A watchdog fails the test when the
 cycle budget of the test runs out, and ``drain`` fails it when an expected RE
 does not come out within 50,000 cycles. A test prints ``PASS <test>`` or one
 ``FAIL <test>: <reason>`` line for each failed check.
@@ -121,9 +126,11 @@ The model checks run without a simulator:
     python3 dv/model/check_numpy.py
 
 A top-level test is built and run by ``make test-<test>`` with the common
-Verilator command of the Makefile. Its file list names ``rtl/nkr.f`` and
-``dv/top/common/tb.f``, which holds the testbench and the model sources.
-``+verbose=1`` prints the model's bundles and commits.
+Verilator command of the Makefile, ``make test`` runs every CI test and
+``check_numpy.py``, and ``make accept`` runs uc1_full. A test's file list
+names ``rtl/nkr.f`` and ``dv/top/common/tb.f``, which holds the testbench and
+the model sources. ``+verbose=1`` prints the model's bundles and commits and
+``+max_reports=N`` lists up to N mismatching REs.
 
 4. Tests
 ========
@@ -215,6 +222,35 @@ uc1_full, worst of eight slots       -54.4       0.032
 
 No bundle broke a bound of the numerics document (largest Hermitian ratio 0.50,
 largest residual ratio 0.46). ``check_numpy.py`` passed on its nine cases.
+
+5.3 Design results
+------------------
+
+Every CI test passed on each of its seeds (17 runs) against ``nkr_top``, with
+every output RE equal bit for bit to the model. The figures below are from
+seed 1 of each test.
+
+==============  ===========  ===========  ==========  ==========  ============
+test            RE latency   weight       error, dB   SINR, dB    input stall
+                cycles       ready, cyc.
+==============  ===========  ===========  ==========  ==========  ============
+smoke           63           not run      -88.3       0.000       0
+uc1_short       63           484 to 492   -61.1       0.002       0
+uc1_full        63           488 to 492   -54.4       0.032       0
+corners         63           not run      -67.1       0.005       0
+sweep_a16_l4    47           not run      -85.5       0.002       0
+sweep_a32_l8    52           not run      -84.0       0.000       0
+sweep_a64_l8    63           not run      -88.0       0.000       0
+==============  ===========  ===========  ==========  ==========  ============
+
+uc1_full also passed, with 343,980 output REs over eight slots of 273 PRBs.
+The RE latency of 63 cycles is 128 ns against the 1.5 us target. The weight
+ready figures are the bisection of CFG_BTO over probe slots of 12 bundles
+(uc1_short) and 136 bundles (uc1_full), counted from ``che_done`` as the
+architecture states (V15). The time from the last pilot RE is longer by the
+che latency, about 40 cycles in the architecture's budget, so about 1.1 us
+against the 2 us target. The error figure is the worst layer of the worst
+slot, which in uc1_full is ZF at a 30 dB condition number and -42 dBFS.
 
 6. Open questions
 =================

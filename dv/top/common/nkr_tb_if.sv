@@ -54,9 +54,11 @@ interface nkr_chip_if (
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Both resets fall just after time zero, so the asynchronous resets see an
-  // edge before the first clock; the testbench classes drive the inputs from
-  // then on
+  // Idle inputs from time zero. The resets start high and the environment
+  // asserts them after a few clock edges, so the reset synchronizers hold
+  // ones and every asynchronous reset in the design sees a falling edge;
+  // with random initial values a reset net that starts low would clear its
+  // flops only at the first clock edge.
   initial begin
     rst_n         = 1'b1;
     presetn       = 1'b1;
@@ -75,9 +77,6 @@ interface nkr_chip_if (
     pwrite        = 1'b0;
     paddr         = '0;
     pwdata        = '0;
-    #0.1;
-    rst_n   = 1'b0;
-    presetn = 1'b0;
   end
 
 endinterface

@@ -272,7 +272,7 @@ package nkr_tb_pkg;
   class nkr_apb_driver;
     virtual nkr_chip_if vif;
     int model;
-    int timeout_cycles = 2000;
+    int timeout_cycles = 10000;  // above che's 4,096-cycle table clear at any pclk
     int errors = 0;
     int transfers = 0;
 
@@ -772,9 +772,9 @@ package nkr_tb_pkg;
       $finish;
     endtask
 
+    // Power-up: a few clock edges with both resets high, then both resets
+    // asserted together and released after random lengths
     task start();
-      vif.rst_n   = 1'b0;
-      vif.presetn = 1'b0;
       drv.idle();
       apb.idle();
       vif.ul_out_tready = 1'b1;
@@ -783,6 +783,13 @@ package nkr_tb_pkg;
       vif.dl_in_tuser   = '0;
       vif.dl_in_tlast   = 1'b0;
       vif.dl_out_tready = 1'b1;
+      fork
+        repeat (4) @(posedge vif.clk);
+        repeat (4) @(posedge vif.pclk);
+      join
+      @(negedge vif.clk);
+      vif.rst_n   = 1'b0;
+      vif.presetn = 1'b0;
       fork
         watchdog();
         imon.run();
@@ -1053,8 +1060,9 @@ package nkr_tb_pkg;
       $display("FIGURES %s: %0d bundles, Hermitian bound ratio %.3f, residual bound ratio %.3f",
                name, longint'(bundles), herm, resid);
       if (weight_ready_bound >= 0) begin
-        $display("FIGURES %s: weight ready within %0d cycles (%.0f ns) of the last pilot RE", name,
-                 weight_ready_bound, weight_ready_bound * 2.0345);
+        $display(
+            "FIGURES %s: weight ready within %0d cycles (%.0f ns) of the bundle timeout's start",
+            name, weight_ready_bound, weight_ready_bound * 2.0345);
       end
       if (nkr_dpi_model_figure(model, "bound_fail") > 0.0) begin
         fail(

@@ -276,6 +276,7 @@ module tb_regs;
       env.apb.wr(REG_CFG_PRB, prb);
       env.apb.wr(REG_CFG_BUNDLE, bundle);
       commit_next(errs);
+      env.note($sformatf("illegal commit (%s): ERR 0x%06x", what, errs));
       if (!errs[ERR_CFG_ILLEGAL]) env.fail($sformatf("illegal commit (%s) not flagged", what));
       if (errs[ERR_COMMIT]) env.fail($sformatf("illegal commit (%s) flagged as taken", what));
       expect_read(REG_ACTIVE_OFS + REG_CFG_LAYERS, 32'h4, {"ACTIVE K after illegal ", what});
