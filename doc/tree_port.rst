@@ -27,11 +27,16 @@ ctrl      1      the beat starts a unit (header or control beat)
 
 Upward traffic uses two virtual channels, Gram frames (VC0) and detector
 frames (VC1). Downward traffic uses inverse frames (VC0) and downlink layer
-frames (VC1). Both channels of a direction share one sequence space, one
-replay buffer of 256 beats and one receive buffer of 256 beats. Each channel
-has its own credits, so a channel whose receiver is full never blocks the
-other. Field positions, types, states and timer values are given in
+frames (VC1). Both channels of a direction share one sequence space and one
+replay buffer of 256 beats. Each channel has its own receive buffer of 256
+beats and its own credits, so a channel whose receiver is full never blocks
+the other. Field positions, types, states and timer values are given in
 ``rtl/include/nkr_link_defs.vh``.
+
+The clients hand the link beat streams with a last marker (section 12.2),
+and the link packs them into frames without regard to where a client packet
+ends. The header records which payload beats carry the last marker, so the
+receiving client sees the stream exactly as it was sent.
 
 2 Beat formats
 ==============
@@ -64,17 +69,16 @@ Bits 7:6 and every bit not listed are sent as zero and ignored.
 ----------------
 
 A frame header carries the common fields and the fields of the following
-table. The client header belongs to the unit that sends the frame (gram, inv,
-post or dl), which defines it in doc/interface.rst. The link passes it through
-unchanged.
+table.
 
 ==========  =======  ==========================================================
 Field       Bits     Meaning
 ==========  =======  ==========================================================
 seq         55:48    sequence number of the frame
 vc          56       virtual channel
+start       57       payload beat 0 starts a client packet
 len         63:60    payload beats minus one (0 to 14)
-client      223:64   client header
+last        78:64    bit i set when payload beat i ends a client packet
 ==========  =======  ==========================================================
 
 2.3 Unit types
@@ -101,15 +105,20 @@ whose header type is not FRAME are handled as CRC errors.
 
 The CRC is CRC-32 with the polynomial 0x04C11DB7, initial value 0xFFFFFFFF,
 no bit reflection and no final inversion. Bits are taken beat by beat from bit
-255 down to bit 0. The CRC of a frame covers the header beat, with its crc
-field taken as zero, and then every payload beat. The CRC of a control beat
-covers its bits 223:0.
+255 down to bit 0. The CRC of a frame covers every payload beat and then the
+header beat, with its crc field taken as zero. The CRC of a control beat
+covers the whole beat with its crc field taken as zero.
 
-The CRC sits in the header, so a frame is written completely into the replay
-buffer, and its CRC computed, before its header is sent. This adds up to 16
-cycles per hop at the transmitter, on top of the 16 cycles that the receiver
-needs to check a frame before it is used. With 49 cycles of wire a hop costs
-about 81 cycles, inside the 90 cycles a hop that the weight budget allows.
+The CRC sits in the header, so a frame is staged completely, and its payload
+CRC computed, before its header is sent. The payload goes first in the CRC
+because the acknowledgement and credit fields of the header are filled in
+only when the header is sent. The transmitter then finishes the CRC with one
+more beat step over the header. Replays send the stored payload with a fresh
+header in the same way. Staging adds up to 16 cycles per hop at the
+transmitter, and the receiver needs the whole frame to check it before it is
+used. With 49 cycles of wire a detector beat at line rate takes at most 98
+cycles from client to client (section 12.6), against the 90 cycles a hop that
+the weight budget allows for 16-beat frames.
 
 4 Link session
 ==============
@@ -183,8 +192,12 @@ other effect.
 A flush empties the replay buffer and the receive buffer, sets the next
 sequence number, the acknowledged base and the expected sequence number to 0,
 clears both credit counters of both channels and sets the credit limits seen
-to ``NKR_LINK_CREDITS`` (8). The clients are told that the session ended. Frames
-they have not yet handed to the link are kept and sent in the new session.
+to ``NKR_LINK_CREDITS`` (16). Frames that the clients have not yet handed to
+the link are kept and sent in the new session. Beats already read from a
+receive buffer stay queued for the client. After a flush the receiver drops
+beats until the first beat that starts a client packet (a payload beat 0
+with start set, or the beat after one with its last bit set), because the
+rest of a packet begun in the old session is lost.
 
 4.5 Frames across a reset
 -------------------------
@@ -199,8 +212,9 @@ receiver never accepts a frame of a session other than its current one.
 
 Each direction has one sequence space of 8 bits, shared by both channels. A
 frame gets the next sequence number when it is first sent and keeps it in
-every replay. At most 128 frames are outstanding, which the replay buffer
-gives because a frame has at least two beats.
+every replay. The replay buffer holds 16 slots of 16 beats, one for each
+sequence number modulo 16, so at most ``NKR_LINK_WINDOW_MAX`` (16) frames are
+outstanding.
 
 The ack field is the receiver's next expected sequence number. It travels in
 every INIT-ACK, STATUS, NACK, in-session INIT and frame header. A transmitter
@@ -230,16 +244,18 @@ The timer repairs a lost NACK and a lost last frame.
 6 Credits
 =========
 
-Credits count receive slots of 16 beats. Each channel has 8 slots in each
-direction. The receiver counts the slots its client has released since the
-session began (freed, 8 bits) and advertises the limit freed + 8 modulo 256.
+Credits count receive slots of 16 beats. Each channel has
+``NKR_LINK_CREDITS`` (16) slots in each direction. The receiver counts the
+slots its client has released since the session began (freed, 8 bits) and
+advertises the limit freed + 16 modulo 256.
 The transmitter counts the frames of the channel it has given a sequence
 number since the session began (used, 8 bits). It may start a new frame of
 the channel only while (limit − used) mod 256 is above zero. Replays use no
 credit. Every unit with the session's epochs carries both limits, and the
 newest overwrites the one held, so a lost STATUS is repaired by the next
-unit. A limit more than 8 ahead of used cannot happen and is dropped with a
-link error.
+unit. A limit more than 16 ahead of used cannot happen and is dropped with a
+link error. The check counts a frame started in the same cycle, so a limit
+that moved backwards is dropped too and the credits can never go negative.
 
 A frame accepted with its channel's receive buffer full cannot happen and is
 a link error.
@@ -573,3 +589,218 @@ The walker now waits at the first bundle the symbol has not loaded, whatever
 its map entry. Test: bind a downlink symbol to a generation with an invalid
 bundle, start a new pilot, and check that the symbol's later bundles are still
 loaded with the right generation.
+
+12 Tree port unit
+=================
+
+12.1 Structure
+--------------
+
+The unit ``nkr_link`` holds three ports of the same design
+(``nkr_link_port``), one to the parent (up) and one to each child (dn0 and
+dn1). A port contains a transmit staging queue for each channel, the
+transmit datapath with the replay buffer, the receive pipeline with the CRC
+check, a receive buffer for each channel and the session control. The three
+buffers of a port use the RAM wrapper (``nkr_ram_1r1w``, 256 words of 256
+bits each), and the staging queues hold 32 beats each. All ports run on
+``clk`` and reset with ``rst_n``.
+
+The role inputs select the active ports. The up port is active while
+``cfg_parent_en`` is set and ``cfg_root`` is clear, and port dn0 or dn1 while
+its bit of ``cfg_child_en`` is set. The role inputs are registered, so a
+change takes effect one cycle later. An
+inactive port is held cleared as after a core reset, so it sends nothing,
+accepts no client beat and drops every received unit. It starts a new epoch
+when it becomes active.
+
+12.2 Client interface
+---------------------
+
+Every client stream has ``valid``, ``data[255:0]``, ``last`` and ``ready``,
+and a beat moves in a cycle in which valid and ready are both high. A stream
+carries client packets of any length, each ending with ``last``. The streams
+are listed in the following table.
+
+=====================  =========  ====  ===  ======================================
+Stream                 Direction  Port  VC   Ready
+=====================  =========  ====  ===  ======================================
+``gram_up_*``          in         up    0    ``lnk_up_gram_ready``
+``post_up_*``          in         up    1    ``lnk_up_det_ready``
+``inv_dn_*``           in         dn0   0    ``lnk_dn_inv_ready``
+                                  dn1
+``dl_dn_*``            in         dn0   1    ``lnk_dn_dl_ready``
+                                  dn1
+``lnk_up_inv_*``       out        up    0    ``wgen_up_inv_ready``
+``lnk_up_dl_*``        out        up    1    ``dl_up_dl_ready``
+``lnk_c0_gram_*``      out        dn0   0    ``gram_c0_ready``
+``lnk_c0_det_*``       out        dn0   1    ``post_c0_det_ready``
+``lnk_c1_gram_*``      out        dn1   0    ``gram_c1_ready``
+``lnk_c1_det_*``       out        dn1   1    ``post_c1_det_ready``
+=====================  =========  ====  ===  ======================================
+
+A downward stream goes to every active child port. Its ready is high only
+when every active child port can take the beat, so a beat is never sent to
+one child and not to the other. It stays low while no child port is active.
+
+A channel closes its open frame when it holds 15 beats or when no beat has
+arrived for ``NKR_LINK_FLUSH_CYC`` (8) cycles. A client that sends packets of
+16 beats at 16 beats in 20 cycles (detector frames of five REs) therefore
+gets frames of 15 payload beats, and a packet tail waits at most 8 cycles
+after the stream goes idle.
+
+Ready stays low during a core reset and in the first cycle after it. A beat
+offered in that cycle is taken in the next one. Output valid stays low during
+a core reset.
+
+12.3 Ports
+----------
+
+The ports of ``nkr_link`` besides the client streams of section 12.2 are
+listed in the following table.
+
+=====================  ====  =======  ===============================================
+Port                   Dir   Width    Meaning
+=====================  ====  =======  ===============================================
+``clk``                in    1        core clock
+``rst_n``              in    1        core reset, active low, asynchronous
+``cfg_root``           in    1        this chip is the root
+``cfg_parent_en``      in    1        the up port is used
+``cfg_child_en``       in    2        ports dn0 and dn1 are used
+``up_tx_*``            out   1, 1,    line to the parent (valid, ctrl, data)
+                             256
+``up_rx_*``            in    1, 1,    line from the parent
+                             256
+``dn0_tx_*``           out   1, 1,    line to child 0
+                             256
+``dn0_rx_*``           in    1, 1,    line from child 0
+                             256
+``dn1_tx_*``           out   1, 1,    line to child 1
+                             256
+``dn1_rx_*``           in    1, 1,    line from child 1
+                             256
+``lnk_link_up``        out   4        port in UP (bit 0 up, 1 dn0, 2 dn1, 3 zero)
+``lnk_state``          out   6        port states, two bits a port in that order
+``lnk_stale_epoch``    out   3        pulse, a frame of another session was dropped
+``lnk_err``            out   32       error pulses in the ERR register layout
+``lnk_cnt``            out   16       counter increments in the counter layout
+=====================  ====  =======  ===============================================
+
+``lnk_err`` sets LINK_CRC for a unit that failed its CRC or its format check
+and for a link error (sections 5 and 6), REPLAY for every go-back from a NACK
+or the replay timer, and LINK_DOWN for each entry into link down
+(section 8). ``lnk_cnt`` counts the same CRC and replay events in the CRC and
+REPLAY counters, once a cycle for all three ports together.
+
+12.4 CRC pipeline
+-----------------
+
+The CRC of a 256-bit beat is linear in the beat and the CRC before it, so it
+is split into a beat contribution and a 32-bit step. Each stage holds one XOR
+tree per output bit, as listed in the following table.
+
+======  ========================================  ==========  ===========
+Stage   Function                                  XOR inputs  XOR2 levels
+======  ========================================  ==========  ===========
+1       contribution of each of 8 groups of 32    32          5
+2       groups folded                             8           3
+3       step: CRC before times the beat matrix,   33          6
+        plus the contribution
+======  ========================================  ==========  ===========
+
+The CRC therefore takes three stages, each well inside the 2,035 ps period at
+the slow corner. The matrices are computed from the polynomial at
+elaboration. The transmitter runs stages 1 to 3 on every staged beat to get
+the payload CRC, and again on the header as it is sent. The receiver runs
+them on every received beat and adds one stage for the header step and one
+registered compare, so a unit is decided two cycles after its last beat
+leaves stage 2.
+
+12.5 Credit loop
+----------------
+
+The credit loop of a channel starts when a frame is started and ends when the
+limit that returns its slot arrives. Its length for a full frame over a
+49-cycle hop is given in the following table.
+
+=============================================  ======
+Step                                           Cycles
+=============================================  ======
+transmit pipeline to the line                  4
+wire                                           49
+frame on the line                              15
+receive pipeline and decision                  5
+client reads the slot at one beat a cycle      15
+STATUS waits for a frame in the other          16
+direction
+transmit pipeline, wire and receive pipeline   58
+total                                          162
+=============================================  ======
+
+Detector frames of 15 payload beats at 0.8 client beats a cycle start every
+18.75 cycles, so the loop needs 9 credits. Each channel has 16, which also
+covers a receiving client that stalls for about 100 cycles. The
+acknowledgement loop is about 147 cycles and needs 8 outstanding frames, well
+inside the window of 16. The replay timer (512 cycles) and the quiet time
+(1024 cycles) exceed the round trip of about 150 cycles.
+
+12.6 Measured figures
+---------------------
+
+The unit testbench (``make test-link``) joins a parent and two children
+through a SerDes model with 49 cycles each way. Its figures for seed 1,
+unless stated, are given in the following table.
+
+==================================================  ==============
+Figure                                              Value
+==================================================  ==============
+detector channel of each child, offered at 0.8      0.800 taken
+beats a cycle, both children at once
+credit stalls at that rate                          0
+line use at that rate (headers included)            85.3 %
+worst beat latency at that rate, client to client   98 cycles
+one beat on an idle link, client to client          72 cycles
+worst beat latency after one corrupted frame        233 cycles
+detector credits in use at most, of 16              8
+frames outstanding at most, of 16                   8
+link up after a core reset, seeds 1 to 3            1156 to 1277
+worst delivery after send or last error, random     482 cycles
+traffic with backpressure, CRC errors and lost
+control beats, seeds 1 to 3
+==================================================  ==============
+
+A replay therefore costs about 135 cycles at line rate. The line use is above
+the 80 % of the detector data because post sends a tag beat with every five
+REs and the link adds one header for every 15 beats. The testbench requires
+every beat to be delivered within 2,048 cycles of its send or of the last
+error, whichever is later, and the link to come up within 2,000 cycles of a
+reset.
+
+12.7 Verification
+-----------------
+
+The unit testbench drives random packets on all six client streams with
+random backpressure and checks that each of the eight receiving clients gets
+exactly the beats its driver sent, in order, with the downward streams going
+to both children. It corrupts one beat in 700 and drops one control beat in
+20 on all four lines, corrupts chosen header, payload and control
+beats, and checks the CRC of every unit sent against a bit-serial CRC. The
+cases of section 11 are directed scenarios: L1 as a reset of each chip
+alone in mid-traffic with the partner's next sequence number far from zero
+and as a reset of either end during INIT, L2 as two resets of the child
+within one round trip while the parent leaves reset, L3 as a reset with an
+idle partner, and L4 as a reset of the transmitter with frames on the line.
+Each checks that both ends of an affected link flush once and that a child
+reset leaves the other child's link alone, that beats are lost only when
+they were sent before both ends were up again or belong to a packet begun
+before then, and that a client beat offered in the first cycle after the
+reset is taken. The whole run is repeated with the RAM wrapper mapped to the
+register-file macros.
+
+The bound checker (``dv/checkers/nkr_link_chk.sv``) asserts on every port
+that the credits seen by the transmitter and the receive buffer occupancy
+stay within 0 and 16, that the replay pointers keep the order base, resend,
+next within the window, that the acknowledgement and the expected sequence
+number only move forward, and that nothing is taken, offered or sent in
+reset. ``formal/link/nkr_link.sby`` proves the same credit, replay and
+acknowledgement properties of the port control with abc pdr, unbounded, with
+the partner, the line and the buffers as free inputs.

@@ -2,9 +2,6 @@
 // nkr_link_defs.vh  Tree port beat fields, types, states and timers
 // ============================================================================
 
-`ifndef NKR_LINK_DEFS_VH
-`define NKR_LINK_DEFS_VH
-
 // Keep the values in columns.
 // verilog_format: off
 
@@ -22,10 +19,15 @@ localparam integer NKR_LINK_VCS           = 2;
 
 localparam integer NKR_LINK_PAYLOAD_MAX   = 15;
 localparam integer NKR_LINK_FRAME_MAX     = 16;
+localparam integer NKR_LINK_SLOT_BEATS    = 16;
 localparam integer NKR_LINK_REPLAY_BEATS  = 256;
+localparam integer NKR_LINK_REPLAY_SLOTS  = 16;
 localparam integer NKR_LINK_RX_BEATS      = 256;
-localparam integer NKR_LINK_WINDOW_MAX    = 128;
-localparam integer NKR_LINK_CREDITS       = 8;
+localparam integer NKR_LINK_WINDOW_MAX    = 16;
+localparam integer NKR_LINK_CREDITS       = 16;
+localparam integer NKR_LINK_STAGE_BEATS   = 32;
+localparam integer NKR_LINK_STAGE_FRAMES  = 4;
+localparam integer NKR_LINK_SEQ_HALF      = 128;
 
 // ============================================================================
 // Beat fields, common to headers and control beats
@@ -47,9 +49,10 @@ localparam integer NKR_LINK_LIMIT1_LSB    = 40;
 
 localparam integer NKR_LINK_SEQ_LSB       = 48;
 localparam integer NKR_LINK_VC_BIT        = 56;
+localparam integer NKR_LINK_START_BIT     = 57;
 localparam integer NKR_LINK_LEN_LSB       = 60;
-localparam integer NKR_LINK_CLIENT_LSB    = 64;
-localparam integer NKR_LINK_CLIENT_W      = 160;
+localparam integer NKR_LINK_LAST_LSB      = 64;
+localparam integer NKR_LINK_LAST_W        = 15;
 localparam integer NKR_LINK_CRC_LSB       = 224;
 
 // ============================================================================
@@ -87,6 +90,8 @@ localparam [1:0] NKR_LINK_S_UP            = 2'd3;
 
 localparam [31:0] NKR_LINK_CRC_POLY       = 32'h04C1_1DB7;
 localparam [31:0] NKR_LINK_CRC_INIT       = 32'hFFFF_FFFF;
+localparam integer NKR_LINK_CRC_GROUPS    = 8;
+localparam integer NKR_LINK_CRC_STAGES    = 3;
 
 // ============================================================================
 // Timers in core cycles
@@ -98,8 +103,7 @@ localparam integer NKR_LINK_INIT_CYC      = 64;
 localparam integer NKR_LINK_STATUS_CYC    = 64;
 localparam integer NKR_LINK_REPLAY_CYC    = 512;
 localparam integer NKR_LINK_DOWN_CYC      = 4096;
+localparam integer NKR_LINK_FLUSH_CYC     = 8;
 localparam integer NKR_LINK_TIMER_W       = 13;
 
 // verilog_format: on
-
-`endif
