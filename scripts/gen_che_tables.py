@@ -64,6 +64,9 @@ def self_check():
 # Verilog text
 # ----------------------------------------------------------------------------
 def module_text(name, title, formula, index_w, value_w, entries, default):
+    msb_w = max(len(str(index_w - 1)), len(str(value_w - 1)))
+    index_msb = str(index_w - 1).rjust(msb_w)
+    value_msb = str(value_w - 1).rjust(msb_w)
     lines = [
         RULE,
         f"// {name}.v  {title}",
@@ -75,12 +78,9 @@ def module_text(name, title, formula, index_w, value_w, entries, default):
         RULE,
         "",
         f"module {name} (",
-        "    index,",
-        "    value",
+        f"    input      [{index_msb}:0] index,",
+        f"    output reg [{value_msb}:0] value",
         ");",
-        "",
-        f"  input [{index_w - 1}:0] index;",
-        f"  output reg [{value_w - 1}:0] value;",
         "",
         "  always @(*) begin",
         "    case (index)",

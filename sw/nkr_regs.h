@@ -91,6 +91,8 @@
 #define NKR_CFG_ZF_MASK            0x00010000u
 #define NKR_CFG_F_SHIFT            24u
 #define NKR_CFG_F_MASK             0x07000000u
+#define NKR_CFG_F_MIN              1u
+#define NKR_CFG_F_MAX              6u
 
 /* CFG_GAIN, CFG_FLOOR, CFG_ZF_TH, CFG_MM_TH, CFG_ID and the timeouts */
 #define NKR_CFG_GAIN_SHIFT         0u
@@ -168,7 +170,9 @@
 #define NKR_ERR_NO_WEIGHTS         19u
 #define NKR_ERR_COMMIT             20u /* event, not an error */
 #define NKR_ERR_CFG_MISM           21u
-#define NKR_ERR_MASK               0x003FFFFFu
+#define NKR_ERR_CFG_LATE           22u /* COMMIT named the slot in progress */
+#define NKR_ERR_PILOT_UNSET        23u /* pilot entry unwritten since reset */
+#define NKR_ERR_MASK               0x00FFFFFFu
 #define NKR_ERR_BIT(e)             (1u << (e))
 
 /* --------------------------------------------------------------------------
@@ -203,7 +207,22 @@
 #define NKR_RST_GAIN_REF           0u
 #define NKR_RST_FLOOR              0x0400u
 #define NKR_RST_ZF_TH              0x0010u
-#define NKR_RST_MM_TH              0x0200u
+#define NKR_RST_MM_TH              0x4000u
 #define NKR_RST_TIMEOUT            4096u
+
+/* --------------------------------------------------------------------------
+ * Estimate scale from the power meter
+ * -------------------------------------------------------------------------- */
+/* F from the power sum {PWR_HI, PWR_LO} and PWR_COUNT of a pilot symbol:
+ * F = min(6, max(1, floor(15 - log2(sum / count) / 2))). */
+static inline unsigned nkr_estimate_scale(unsigned long long power_sum, unsigned count) {
+  unsigned f;
+  for (f = NKR_CFG_F_MIN; f < NKR_CFG_F_MAX; f++) {
+    if (power_sum > ((unsigned long long)count << (28u - 2u * f))) {
+      return f;
+    }
+  }
+  return NKR_CFG_F_MAX;
+}
 
 #endif /* NKR_REGS_H */

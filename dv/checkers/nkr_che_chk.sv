@@ -7,34 +7,36 @@ module nkr_che_chk #(
     parameter int NKR_LAYERS   = 16,
     parameter int NKR_PRBS     = 273
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       ing_pil_valid,
-    input logic       ing_sym_start,
-    input logic       seq_pil_req,
-    input logic       che_pil_ack,
-    input logic       che_alloc_valid,
-    input logic       wst_alloc_done,
-    input logic       che_wr_valid,
-    input logic [7:0] che_wr_quad,
-    input logic       che_done_valid,
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ing_pil_valid,
+    input logic        ing_pil_last,
+    input logic        ing_pil_bundle_last,
+    input logic        ing_sym_start,
+    input logic        seq_pil_req,
+    input logic        che_pil_ack,
+    input logic        che_alloc_valid,
+    input logic        wst_alloc_done,
+    input logic        che_wr_valid,
+    input logic [ 7:0] che_wr_quad,
+    input logic        che_done_valid,
     input logic [15:0] che_done_flags,
     input logic [31:0] che_err,
     input logic [15:0] che_cnt,
     // Internal state
-    input logic [2:0] ring_used,
-    input logic [1:0] buf_busy,
-    input logic       fin_read,
-    input logic       fin_buf,
-    input logic       acc_read,
-    input logic       acc_buf
+    input logic [ 2:0] ring_used,
+    input logic [ 1:0] buf_busy,
+    input logic        fin_read,
+    input logic        fin_buf,
+    input logic        acc_read,
+    input logic        acc_buf
 );
 
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
 
   localparam logic [31:0] ERR_USED = (32'd1 << NKR_ERR_FRAMING) | (32'd1 << NKR_ERR_NO_SLOT) |
-                                     (32'd1 << NKR_ERR_EST_SAT);
+                                     (32'd1 << NKR_ERR_EST_SAT) | (32'd1 << NKR_ERR_PILOT_UNSET);
   localparam logic [15:0] CNT_USED = 16'd1 << NKR_CNT_EST_SAT;
 
   // --------------------------------------------------------------------------
@@ -99,6 +101,25 @@ module nkr_che_chk #(
   assert property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
                    che_done_flags[NKR_BF_NO_SLOT] |-> che_done_flags[NKR_BF_INVALID]);
 
+  // The weight store dates the bundle timeout from che_done, so a valid
+  // bundle's che_done must follow its last pilot beat by the fixed latency.
+  logic [NKR_CHE_DONE_LAT-1:0] bundle_end_history;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bundle_end_history <= '0;
+    end else begin
+      bundle_end_history <= {
+        bundle_end_history[NKR_CHE_DONE_LAT-2:0],
+        ing_pil_valid && ing_pil_last && ing_pil_bundle_last
+      };
+    end
+  end
+
+  a_done_latency :
+  assert property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
+                   !che_done_flags[NKR_BF_INVALID] |-> bundle_end_history[NKR_CHE_DONE_LAT-1]);
+
   a_err_bits :
   assert property (@(posedge clk) disable iff (reset_seen_q) (che_err & ~ERR_USED) == '0);
 
@@ -131,6 +152,9 @@ module nkr_che_chk #(
   cover property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
                   che_done_flags[NKR_BF_INVALID] && !che_done_flags[NKR_BF_NO_SLOT]);
 
+  c_pilot_unset :
+  cover property (@(posedge clk) disable iff (reset_seen_q) che_err[NKR_ERR_PILOT_UNSET]);
+
   c_est_sat :
   cover property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
                   che_done_flags[NKR_BF_EST_SAT]);
@@ -148,24 +172,26 @@ bind nkr_che nkr_che_chk #(
     .NKR_LAYERS  (NKR_LAYERS),
     .NKR_PRBS    (NKR_PRBS)
 ) u_che_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ing_pil_valid  (ing_pil_valid),
-    .ing_sym_start  (ing_sym_start),
-    .seq_pil_req    (seq_pil_req),
-    .che_pil_ack    (che_pil_ack),
-    .che_alloc_valid(che_alloc_valid),
-    .wst_alloc_done (wst_alloc_done),
-    .che_wr_valid   (che_wr_valid),
-    .che_wr_quad    (8'(che_wr_quad)),
-    .che_done_valid (che_done_valid),
-    .che_done_flags (che_done_flags),
-    .che_err        (che_err),
-    .che_cnt        (che_cnt),
-    .ring_used      (u_ctrl.ring_used),
-    .buf_busy       (u_ctrl.buf_busy_q),
-    .fin_read       (u_ctrl.fin_read_f0),
-    .fin_buf        (u_ctrl.fin_buf_f0),
-    .acc_read       (u_acc.acc_read_s4),
-    .acc_buf        (u_acc.acc_buf_s4)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ing_pil_valid      (ing_pil_valid),
+    .ing_pil_last       (ing_pil_last),
+    .ing_pil_bundle_last(ing_pil_bundle_last),
+    .ing_sym_start      (ing_sym_start),
+    .seq_pil_req        (seq_pil_req),
+    .che_pil_ack        (che_pil_ack),
+    .che_alloc_valid    (che_alloc_valid),
+    .wst_alloc_done     (wst_alloc_done),
+    .che_wr_valid       (che_wr_valid),
+    .che_wr_quad        (8'(che_wr_quad)),
+    .che_done_valid     (che_done_valid),
+    .che_done_flags     (che_done_flags),
+    .che_err            (che_err),
+    .che_cnt            (che_cnt),
+    .ring_used          (u_ctrl.ring_used),
+    .buf_busy           (u_ctrl.buf_busy_q),
+    .fin_read           (u_ctrl.fin_read_f0),
+    .fin_buf            (u_ctrl.fin_buf_f0),
+    .acc_read           (u_acc.acc_read_s4),
+    .acc_buf            (u_acc.acc_buf_s4)
 );

@@ -12,6 +12,7 @@ module nkr_ing_chk #(
     input logic                          ul_in_tvalid,
     input logic                          ul_in_tready,
     input logic                          ul_in_tlast,
+    input logic [                  30:0] ul_in_tag,
     input logic                          ing_slot_start,
     input logic                          ing_pil_valid,
     input logic [                   3:0] ing_pil_beat,
@@ -67,6 +68,27 @@ module nkr_ing_chk #(
   ) && !$past(
       reset_seen_q
   ) |-> ul_in_tready);
+
+  // --------------------------------------------------------------------------
+  // Input beats
+  // --------------------------------------------------------------------------
+  logic in_open_q;
+  logic [30:0] in_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_open_q <= 1'b0;
+    end else if (ul_in_tvalid && ul_in_tready) begin
+      in_open_q <= !ul_in_tlast;
+      in_tag_q  <= ul_in_tag;
+    end
+  end
+
+  // The design takes the tag of an RE from its first beat only, so a tag
+  // that changes inside an RE is an input fault it cannot flag.
+  a_in_tag_held :
+  assert property (@(posedge clk) disable iff (reset_seen_q) ul_in_tvalid && ul_in_tready &&
+                   in_open_q |-> ul_in_tag == in_tag_q);
 
   // --------------------------------------------------------------------------
   // Pilot beats
@@ -179,6 +201,7 @@ bind nkr_ing nkr_ing_chk #(
     .ul_in_tvalid        (ul_in_tvalid),
     .ul_in_tready        (ul_in_tready),
     .ul_in_tlast         (ul_in_tlast),
+    .ul_in_tag           (ul_in_tuser[30:0]),
     .ing_slot_start      (ing_slot_start),
     .ing_pil_valid       (ing_pil_valid),
     .ing_pil_beat        (4'(ing_pil_beat)),

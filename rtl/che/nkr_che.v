@@ -7,47 +7,51 @@ module nkr_che #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    ing_pil_valid,
-    ing_pil_data,
-    ing_pil_beat,
-    ing_pil_last,
-    ing_pil_tag,
-    ing_pil_bundle,
-    ing_pil_bundle_first,
-    ing_pil_bundle_last,
-    ing_pil_snap,
-    ing_pil_flags,
-    ing_sym_start,
-    seq_pil_req,
-    seq_pil_we,
-    seq_pil_addr,
-    seq_pil_wdata,
-    che_pil_ack,
-    che_pil_rdata,
-    che_alloc_valid,
-    che_alloc_gen,
-    che_alloc_bundle,
-    che_alloc_snap,
-    che_alloc_first,
-    wst_alloc_done,
-    wst_alloc_ok,
-    wst_alloc_slot,
-    che_wr_valid,
-    che_wr_slot,
-    che_wr_quad,
-    che_wr_data,
-    che_done_valid,
-    che_done_slot,
-    che_done_gen,
-    che_done_bundle,
-    che_done_snap,
-    che_done_resid,
-    che_done_dof,
-    che_done_flags,
-    che_err,
-    che_cnt
+    input clk,
+    input rst_n,
+    // Pilot beats from ing
+    input ing_pil_valid,
+    input [NKR_BEAT_W-1:0] ing_pil_data,
+    input [NKR_BEAT_IDX_W-1:0] ing_pil_beat,
+    input ing_pil_last,
+    input [NKR_TAG_W-1:0] ing_pil_tag,
+    input [NKR_BUNDLE_W-1:0] ing_pil_bundle,
+    input ing_pil_bundle_first,
+    input ing_pil_bundle_last,
+    input [NKR_SNAP_W-1:0] ing_pil_snap,
+    input [NKR_FLAG_W-1:0] ing_pil_flags,
+    input ing_sym_start,
+    // Pilot table access from seq
+    input seq_pil_req,
+    input seq_pil_we,
+    input [NKR_SC_W-1:0] seq_pil_addr,
+    input [PILOT_WORD_W-1:0] seq_pil_wdata,
+    output che_pil_ack,
+    output [PILOT_WORD_W-1:0] che_pil_rdata,
+    // Weight store
+    output che_alloc_valid,
+    output [NKR_GEN_W-1:0] che_alloc_gen,
+    output [NKR_BUNDLE_W-1:0] che_alloc_bundle,
+    output [NKR_SNAP_W-1:0] che_alloc_snap,
+    output che_alloc_first,
+    input wst_alloc_done,
+    input wst_alloc_ok,
+    input [NKR_WST_SLOT_W-1:0] wst_alloc_slot,
+    output che_wr_valid,
+    output [NKR_WST_SLOT_W-1:0] che_wr_slot,
+    output [NKR_QUAD_IDX_W-1:0] che_wr_quad,
+    output [NKR_QUAD_W-1:0] che_wr_data,
+    output che_done_valid,
+    output [NKR_WST_SLOT_W-1:0] che_done_slot,
+    output [NKR_GEN_W-1:0] che_done_gen,
+    output [NKR_BUNDLE_W-1:0] che_done_bundle,
+    output [NKR_SNAP_W-1:0] che_done_snap,
+    output [NKR_RESID_W-1:0] che_done_resid,
+    output [NKR_DOF_W-1:0] che_done_dof,
+    output [NKR_BF_W-1:0] che_done_flags,
+    // Status
+    output [NKR_ERR_W-1:0] che_err,
+    output [NKR_CNT_W-1:0] che_cnt
 );
 
   `include "nkr_defs.vh"
@@ -60,60 +64,50 @@ module nkr_che #(
   localparam ENERGY_W = 2 * NKR_Z_W - 2 + 5;
   localparam PILOT_WORD_W = 2 * NKR_PILOT_W;
 
-  input clk;
-  input rst_n;
+  // ==========================================================================
+  // Pilot beat register
+  // ==========================================================================
+  // The datapath runs one cycle behind the port, so the pilot table lookup,
+  // taken from the port, has a whole cycle for its read.
+  reg                      inp_valid_q;
+  reg                      inp_sym_start_q;
+  reg [    NKR_BEAT_W-1:0] inp_data_q;
+  reg [NKR_BEAT_IDX_W-1:0] inp_beat_q;
+  reg                      inp_last_q;
+  reg [     NKR_TAG_W-1:0] inp_tag_q;
+  reg [  NKR_BUNDLE_W-1:0] inp_bundle_q;
+  reg                      inp_bundle_first_q;
+  reg                      inp_bundle_last_q;
+  reg [    NKR_SNAP_W-1:0] inp_snap_q;
+  reg [    NKR_FLAG_W-1:0] inp_flags_q;
 
-  // Pilot beats from ing
-  input ing_pil_valid;
-  input [NKR_BEAT_W-1:0] ing_pil_data;
-  input [NKR_BEAT_IDX_W-1:0] ing_pil_beat;
-  input ing_pil_last;
-  input [NKR_TAG_W-1:0] ing_pil_tag;
-  input [NKR_BUNDLE_W-1:0] ing_pil_bundle;
-  input ing_pil_bundle_first;
-  input ing_pil_bundle_last;
-  input [NKR_SNAP_W-1:0] ing_pil_snap;
-  input [NKR_FLAG_W-1:0] ing_pil_flags;
-  input ing_sym_start;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inp_valid_q     <= 1'b0;
+      inp_sym_start_q <= 1'b0;
+    end else begin
+      inp_valid_q     <= ing_pil_valid;
+      inp_sym_start_q <= ing_sym_start;
+    end
+  end
 
-  // Pilot table access from seq
-  input seq_pil_req;
-  input seq_pil_we;
-  input [NKR_SC_W-1:0] seq_pil_addr;
-  input [PILOT_WORD_W-1:0] seq_pil_wdata;
-  output che_pil_ack;
-  output [PILOT_WORD_W-1:0] che_pil_rdata;
-
-  // Weight store
-  output che_alloc_valid;
-  output [NKR_GEN_W-1:0] che_alloc_gen;
-  output [NKR_BUNDLE_W-1:0] che_alloc_bundle;
-  output [NKR_SNAP_W-1:0] che_alloc_snap;
-  output che_alloc_first;
-  input wst_alloc_done;
-  input wst_alloc_ok;
-  input [NKR_WST_SLOT_W-1:0] wst_alloc_slot;
-  output che_wr_valid;
-  output [NKR_WST_SLOT_W-1:0] che_wr_slot;
-  output [NKR_QUAD_IDX_W-1:0] che_wr_quad;
-  output [NKR_QUAD_W-1:0] che_wr_data;
-  output che_done_valid;
-  output [NKR_WST_SLOT_W-1:0] che_done_slot;
-  output [NKR_GEN_W-1:0] che_done_gen;
-  output [NKR_BUNDLE_W-1:0] che_done_bundle;
-  output [NKR_SNAP_W-1:0] che_done_snap;
-  output [NKR_RESID_W-1:0] che_done_resid;
-  output [NKR_DOF_W-1:0] che_done_dof;
-  output [NKR_BF_W-1:0] che_done_flags;
-
-  // Status
-  output [NKR_ERR_W-1:0] che_err;
-  output [NKR_CNT_W-1:0] che_cnt;
+  always @(posedge clk) begin
+    inp_data_q         <= ing_pil_data;
+    inp_beat_q         <= ing_pil_beat;
+    inp_last_q         <= ing_pil_last;
+    inp_tag_q          <= ing_pil_tag;
+    inp_bundle_q       <= ing_pil_bundle;
+    inp_bundle_first_q <= ing_pil_bundle_first;
+    inp_bundle_last_q  <= ing_pil_bundle_last;
+    inp_snap_q         <= ing_pil_snap;
+    inp_flags_q        <= ing_pil_flags;
+  end
 
   // ==========================================================================
   // Pilot table
   // ==========================================================================
-  wire [PILOT_WORD_W-1:0] pil_value_s1;
+  wire [PILOT_WORD_W-1:0] pil_value_s2;
+  wire pil_unset_s2;
 
   nkr_che_pilot #(
       .NKR_ANTENNAS(NKR_ANTENNAS),
@@ -124,7 +118,8 @@ module nkr_che #(
       .rst_n        (rst_n),
       .pil_lookup_s0(ing_pil_valid && ing_pil_beat == {NKR_BEAT_IDX_W{1'b0}}),
       .pil_addr_s0  (ing_pil_tag[NKR_TAG_SC_LSB+:NKR_SC_W]),
-      .pil_value_s1 (pil_value_s1),
+      .pil_value_s2 (pil_value_s2),
+      .pil_unset_s2 (pil_unset_s2),
       .seq_pil_req  (seq_pil_req),
       .seq_pil_we   (seq_pil_we),
       .seq_pil_addr (seq_pil_addr),
@@ -149,11 +144,11 @@ module nkr_che #(
       .NKR_PRBS    (NKR_PRBS)
   ) u_despread (
       .clk           (clk),
-      .dsp_data_s0   (ing_pil_data),
-      .dsp_sc_s0     (ing_pil_tag[NKR_TAG_SC_LSB+:NKR_SC_W]),
-      .dsp_bundle_s0 (ing_pil_bundle),
-      .dsp_snap_s0   (ing_pil_snap),
-      .dsp_pilot_s1  (pil_value_s1),
+      .dsp_data_s0   (inp_data_q),
+      .dsp_sc_s0     (inp_tag_q[NKR_TAG_SC_LSB+:NKR_SC_W]),
+      .dsp_bundle_s0 (inp_bundle_q),
+      .dsp_snap_s0   (inp_snap_q),
+      .dsp_pilot_s1  (pil_value_s2),
       .dsp_quad_s4   (dsp_quad_s4),
       .dsp_quad_s5   (dsp_quad_s5),
       .dsp_enable_s5 (dsp_enable_s5),
@@ -198,21 +193,22 @@ module nkr_che #(
   ) u_ctrl (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .ing_pil_valid       (ing_pil_valid),
-      .ing_pil_beat        (ing_pil_beat),
-      .ing_pil_last        (ing_pil_last),
-      .ing_pil_tag         (ing_pil_tag),
-      .ing_pil_bundle      (ing_pil_bundle),
-      .ing_pil_bundle_first(ing_pil_bundle_first),
-      .ing_pil_bundle_last (ing_pil_bundle_last),
-      .ing_pil_snap        (ing_pil_snap),
-      .ing_pil_flags       (ing_pil_flags),
-      .ing_sym_start       (ing_sym_start),
+      .ing_pil_valid       (inp_valid_q),
+      .ing_pil_beat        (inp_beat_q),
+      .ing_pil_last        (inp_last_q),
+      .ing_pil_tag         (inp_tag_q),
+      .ing_pil_bundle      (inp_bundle_q),
+      .ing_pil_bundle_first(inp_bundle_first_q),
+      .ing_pil_bundle_last (inp_bundle_last_q),
+      .ing_pil_snap        (inp_snap_q),
+      .ing_pil_flags       (inp_flags_q),
+      .ing_sym_start       (inp_sym_start_q),
       .trk_acc_s4          (trk_acc_s4),
       .trk_buf_s4          (trk_buf_s4),
       .trk_beat_s4         (trk_beat_s4),
       .trk_fresh_s4        (trk_fresh_s4),
       .dsp_energy_s10      (dsp_energy_s10),
+      .pil_unset_s1        (pil_unset_s2),
       .che_alloc_valid     (che_alloc_valid),
       .che_alloc_gen       (che_alloc_gen),
       .che_alloc_bundle    (che_alloc_bundle),

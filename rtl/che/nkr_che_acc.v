@@ -7,23 +7,23 @@ module nkr_che_acc #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    acc_valid_s4,
-    acc_buf_s4,
-    acc_beat_s4,
-    acc_fresh_s4,
-    acc_quad_s4,
-    acc_quad_s5,
-    acc_enable_s5,
-    acc_negate_s5,
-    acc_z_s5,
-    fin_read_f0,
-    fin_buf_f0,
-    fin_beat_f0,
-    fin_antquad_f0,
-    fin_half_f0,
-    fin_sums_f2
+    input clk,
+    input rst_n,
+    input acc_valid_s4,
+    input acc_buf_s4,
+    input [NKR_BEAT_IDX_W-1:0] acc_beat_s4,
+    input acc_fresh_s4,
+    input [1:0] acc_quad_s4,
+    input [1:0] acc_quad_s5,
+    input [3:0] acc_enable_s5,
+    input [3:0] acc_negate_s5,
+    input [NKR_LANES*2*NKR_Z_W-1:0] acc_z_s5,
+    input fin_read_f0,
+    input fin_buf_f0,
+    input [NKR_BEAT_IDX_W-1:0] fin_beat_f0,
+    input [1:0] fin_antquad_f0,
+    input fin_half_f0,
+    output reg [ITEM_W-1:0] fin_sums_f2
 );
 
   `include "nkr_defs.vh"
@@ -46,24 +46,6 @@ module nkr_che_acc #(
   localparam ROW_W = (ROWS > 2) ? $clog2(ROWS) : 1;
   localparam RAM_DEPTH = 1 << ROW_W;
   localparam ITEM_W = 2 * NKR_LAYERS * 2 * SUM_W;
-
-  input clk;
-  input rst_n;
-  input acc_valid_s4;
-  input acc_buf_s4;
-  input [NKR_BEAT_IDX_W-1:0] acc_beat_s4;
-  input acc_fresh_s4;
-  input [1:0] acc_quad_s4;
-  input [1:0] acc_quad_s5;
-  input [3:0] acc_enable_s5;
-  input [3:0] acc_negate_s5;
-  input [NKR_LANES*2*NKR_Z_W-1:0] acc_z_s5;
-  input fin_read_f0;
-  input fin_buf_f0;
-  input [NKR_BEAT_IDX_W-1:0] fin_beat_f0;
-  input [1:0] fin_antquad_f0;
-  input fin_half_f0;
-  output reg [ITEM_W-1:0] fin_sums_f2;
 
   // Row of a beat and layer quad, beat * LQ + quad
   /* verilator lint_off UNUSEDSIGNAL */
@@ -184,6 +166,7 @@ module nkr_che_acc #(
             .ADDR_W(ROW_W)
         ) u_ram (
             .clk    (clk),
+            .rst_n  (rst_n),
             .wr_en  (acc_write_s6 && acc_buf_s6 == buf_id),
             .wr_addr(acc_row_s6),
             .wr_data(acc_new_s6[bank*BLOCK_W+:BLOCK_W]),

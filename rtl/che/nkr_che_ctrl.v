@@ -7,61 +7,65 @@ module nkr_che_ctrl #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    ing_pil_valid,
-    ing_pil_beat,
-    ing_pil_last,
-    ing_pil_tag,
-    ing_pil_bundle,
-    ing_pil_bundle_first,
-    ing_pil_bundle_last,
-    ing_pil_snap,
-    ing_pil_flags,
-    ing_sym_start,
-    trk_acc_s4,
-    trk_buf_s4,
-    trk_beat_s4,
-    trk_fresh_s4,
-    dsp_energy_s10,
-    che_alloc_valid,
-    che_alloc_gen,
-    che_alloc_bundle,
-    che_alloc_snap,
-    che_alloc_first,
-    wst_alloc_done,
-    wst_alloc_ok,
-    wst_alloc_slot,
-    fin_read_f0,
-    fin_buf_f0,
-    fin_beat_f0,
-    fin_antquad_f0,
-    fin_half_f0,
-    itm_valid_f2,
-    itm_token_f2,
-    itm_ctx_f2,
-    itm_quad_f2,
-    itm_half_f2,
-    itm_first_f2,
-    itm_last_f2,
-    itm_recip_f2,
-    itm_scale_f2,
-    itm_slot_f2,
-    est_sat_valid,
-    est_sat_ctx,
-    rsd_done_valid,
-    rsd_done_ctx,
-    rsd_done_sum,
-    che_done_valid,
-    che_done_slot,
-    che_done_gen,
-    che_done_bundle,
-    che_done_snap,
-    che_done_resid,
-    che_done_dof,
-    che_done_flags,
-    che_err,
-    che_cnt
+    input clk,
+    input rst_n,
+    input ing_pil_valid,
+    input [NKR_BEAT_IDX_W-1:0] ing_pil_beat,
+    input ing_pil_last,
+    // The subcarrier of the tag is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [NKR_TAG_W-1:0] ing_pil_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input [NKR_BUNDLE_W-1:0] ing_pil_bundle,
+    input ing_pil_bundle_first,
+    input ing_pil_bundle_last,
+    input [NKR_SNAP_W-1:0] ing_pil_snap,
+    input [NKR_FLAG_W-1:0] ing_pil_flags,
+    input ing_sym_start,
+    output trk_acc_s4,
+    output trk_buf_s4,
+    output [NKR_BEAT_IDX_W-1:0] trk_beat_s4,
+    output trk_fresh_s4,
+    input [ENERGY_W-1:0] dsp_energy_s10,
+    input pil_unset_s1,
+    output reg che_alloc_valid,
+    output reg [NKR_GEN_W-1:0] che_alloc_gen,
+    output reg [NKR_BUNDLE_W-1:0] che_alloc_bundle,
+    output reg [NKR_SNAP_W-1:0] che_alloc_snap,
+    output reg che_alloc_first,
+    input wst_alloc_done,
+    input wst_alloc_ok,
+    input [NKR_WST_SLOT_W-1:0] wst_alloc_slot,
+    output fin_read_f0,
+    output fin_buf_f0,
+    output [NKR_BEAT_IDX_W-1:0] fin_beat_f0,
+    output [1:0] fin_antquad_f0,
+    output fin_half_f0,
+    output reg itm_valid_f2,
+    output reg itm_token_f2,
+    output reg [CTX_W-1:0] itm_ctx_f2,
+    output reg [NKR_QUAD_IDX_W-1:0] itm_quad_f2,
+    output reg itm_half_f2,
+    output reg itm_first_f2,
+    output reg itm_last_f2,
+    output reg [NKR_LAYERS*RECIP_W-1:0] itm_recip_f2,
+    output reg [2:0] itm_scale_f2,
+    output reg [NKR_WST_SLOT_W-1:0] itm_slot_f2,
+    input est_sat_valid,
+    input [CTX_W-1:0] est_sat_ctx,
+    input rsd_done_valid,
+    input [CTX_W-1:0] rsd_done_ctx,
+    input [NKR_RESID_W-1:0] rsd_done_sum,
+    output reg che_done_valid,
+    output reg [NKR_WST_SLOT_W-1:0] che_done_slot,
+    output reg [NKR_GEN_W-1:0] che_done_gen,
+    output reg [NKR_BUNDLE_W-1:0] che_done_bundle,
+    output reg [NKR_SNAP_W-1:0] che_done_snap,
+    output reg [NKR_RESID_W-1:0] che_done_resid,
+    output reg [NKR_DOF_W-1:0] che_done_dof,
+    output reg [NKR_BF_W-1:0] che_done_flags,
+    output reg [NKR_ERR_W-1:0] che_err,
+    output reg [NKR_CNT_W-1:0] che_cnt
 );
 
   `include "nkr_defs.vh"
@@ -87,72 +91,6 @@ module nkr_che_ctrl #(
   localparam [NSC_W-1:0] NSC_ONE = 1;
   localparam [NSC_W-1:0] NSC_MAX = {NSC_W{1'b1}};
 
-  input clk;
-  input rst_n;
-
-  input ing_pil_valid;
-  input [NKR_BEAT_IDX_W-1:0] ing_pil_beat;
-  input ing_pil_last;
-  // The subcarrier of the tag is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [NKR_TAG_W-1:0] ing_pil_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input [NKR_BUNDLE_W-1:0] ing_pil_bundle;
-  input ing_pil_bundle_first;
-  input ing_pil_bundle_last;
-  input [NKR_SNAP_W-1:0] ing_pil_snap;
-  input [NKR_FLAG_W-1:0] ing_pil_flags;
-  input ing_sym_start;
-
-  output trk_acc_s4;
-  output trk_buf_s4;
-  output [NKR_BEAT_IDX_W-1:0] trk_beat_s4;
-  output trk_fresh_s4;
-  input [ENERGY_W-1:0] dsp_energy_s10;
-
-  output reg che_alloc_valid;
-  output reg [NKR_GEN_W-1:0] che_alloc_gen;
-  output reg [NKR_BUNDLE_W-1:0] che_alloc_bundle;
-  output reg [NKR_SNAP_W-1:0] che_alloc_snap;
-  output reg che_alloc_first;
-  input wst_alloc_done;
-  input wst_alloc_ok;
-  input [NKR_WST_SLOT_W-1:0] wst_alloc_slot;
-
-  output fin_read_f0;
-  output fin_buf_f0;
-  output [NKR_BEAT_IDX_W-1:0] fin_beat_f0;
-  output [1:0] fin_antquad_f0;
-  output fin_half_f0;
-
-  output reg itm_valid_f2;
-  output reg itm_token_f2;
-  output reg [CTX_W-1:0] itm_ctx_f2;
-  output reg [NKR_QUAD_IDX_W-1:0] itm_quad_f2;
-  output reg itm_half_f2;
-  output reg itm_first_f2;
-  output reg itm_last_f2;
-  output reg [NKR_LAYERS*RECIP_W-1:0] itm_recip_f2;
-  output reg [2:0] itm_scale_f2;
-  output reg [NKR_WST_SLOT_W-1:0] itm_slot_f2;
-
-  input est_sat_valid;
-  input [CTX_W-1:0] est_sat_ctx;
-  input rsd_done_valid;
-  input [CTX_W-1:0] rsd_done_ctx;
-  input [NKR_RESID_W-1:0] rsd_done_sum;
-
-  output reg che_done_valid;
-  output reg [NKR_WST_SLOT_W-1:0] che_done_slot;
-  output reg [NKR_GEN_W-1:0] che_done_gen;
-  output reg [NKR_BUNDLE_W-1:0] che_done_bundle;
-  output reg [NKR_SNAP_W-1:0] che_done_snap;
-  output reg [NKR_RESID_W-1:0] che_done_resid;
-  output reg [NKR_DOF_W-1:0] che_done_dof;
-  output reg [NKR_BF_W-1:0] che_done_flags;
-  output reg [NKR_ERR_W-1:0] che_err;
-  output reg [NKR_CNT_W-1:0] che_cnt;
-
   // ==========================================================================
   // Contexts
   // ==========================================================================
@@ -169,6 +107,7 @@ module nkr_che_ctrl #(
   reg [CTX_N-1:0] ctx_est_sat_q;
   reg [NKR_WST_SLOT_W-1:0] ctx_slot_q[0:CTX_N-1];
   reg [NSC_W-1:0] ctx_nsc_q[0:CTX_N-1];
+  reg [CTX_N-1:0] ctx_unset_q;
   reg [NKR_RESID_W-1:0] ctx_zsum_q[0:CTX_N-1];
   reg [GROUPS*RECIP_W-1:0] ctx_recip_q[0:CTX_N-1];
 
@@ -514,7 +453,7 @@ module nkr_che_ctrl #(
   wire [CTX_W-1:0] fin_head = ring_fin_q[CTX_W-1:0];
   wire fin_ready = !fin_busy_q && ring_fin_q != ring_wr_q && ctx_closed_q[fin_head] &&
                    ctx_answered_q[fin_head];
-  wire fin_good = !ctx_bad_q[fin_head] && ctx_alloc_ok_q[fin_head];
+  wire fin_good = !ctx_bad_q[fin_head] && !ctx_unset_q[fin_head] && ctx_alloc_ok_q[fin_head];
   wire fin_start = fin_ready && fin_good;
   wire fin_token = fin_ready && !fin_good;
   wire fin_end = fin_busy_q && fin_item_q == ITEM_LAST;
@@ -617,6 +556,32 @@ module nkr_che_ctrl #(
   endgenerate
 
   // ==========================================================================
+  // Done stage
+  // ==========================================================================
+  // The context's energy is selected one cycle before the subtraction, and
+  // the context is retired only when che_done leaves.
+  reg dn_valid_q;
+  reg [CTX_W-1:0] dn_ctx_q;
+  reg [NKR_RESID_W-1:0] dn_zsum_q;
+  reg [NKR_RESID_W-1:0] dn_sum_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dn_valid_q <= 1'b0;
+      dn_ctx_q   <= {CTX_W{1'b0}};
+      dn_zsum_q  <= {NKR_RESID_W{1'b0}};
+      dn_sum_q   <= {NKR_RESID_W{1'b0}};
+    end else begin
+      dn_valid_q <= rsd_done_valid;
+      if (rsd_done_valid) begin
+        dn_ctx_q  <= rsd_done_ctx;
+        dn_zsum_q <= ctx_zsum_q[rsd_done_ctx];
+        dn_sum_q  <= rsd_done_sum;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Context and buffer state
   // ==========================================================================
   integer ctx;
@@ -633,6 +598,7 @@ module nkr_che_ctrl #(
       ctx_answered_q <= {CTX_N{1'b0}};
       ctx_alloc_ok_q <= {CTX_N{1'b0}};
       ctx_est_sat_q  <= {CTX_N{1'b0}};
+      ctx_unset_q    <= {CTX_N{1'b0}};
       for (ctx = 0; ctx < CTX_N; ctx = ctx + 1) begin
         ctx_gen_q[ctx]    <= {NKR_GEN_W{1'b0}};
         ctx_bundle_q[ctx] <= {NKR_BUNDLE_W{1'b0}};
@@ -656,8 +622,14 @@ module nkr_che_ctrl #(
         ctx_answered_q[ring_new_ctx] <= 1'b0;
         ctx_alloc_ok_q[ring_new_ctx] <= 1'b0;
         ctx_est_sat_q[ring_new_ctx]  <= 1'b0;
+        ctx_unset_q[ring_new_ctx]    <= 1'b0;
         ctx_nsc_q[ring_new_ctx]      <= {NSC_W{1'b0}};
         ctx_zsum_q[ring_new_ctx]     <= {NKR_RESID_W{1'b0}};
+      end
+
+      // An RE whose pilot entry was never written spoils its bundle
+      if (bt_acc_q[0] && pil_unset_s1) begin
+        ctx_unset_q[bt_ctx_q[0]] <= 1'b1;
       end
 
       if (alc_wait_s3) begin
@@ -692,7 +664,7 @@ module nkr_che_ctrl #(
         ring_fin_q <= ring_fin_q + PTR_ONE;
       end
 
-      if (rsd_done_valid) begin
+      if (dn_valid_q) begin
         ring_rd_q <= ring_rd_q + PTR_ONE;
       end
     end
@@ -701,14 +673,18 @@ module nkr_che_ctrl #(
   // ==========================================================================
   // Done, errors and counters
   // ==========================================================================
-  wire [NKR_SNAP_W-1:0] dn_snap = ctx_snap_q[rsd_done_ctx];
-  wire dn_no_slot = !ctx_alloc_ok_q[rsd_done_ctx];
-  wire dn_good = !ctx_bad_q[rsd_done_ctx] && !dn_no_slot;
-  wire [NSC_W-1:0] dn_nsc = ctx_nsc_q[rsd_done_ctx];
+  wire [NKR_SNAP_W-1:0] dn_snap = ctx_snap_q[dn_ctx_q];
+  wire dn_no_slot = !ctx_alloc_ok_q[dn_ctx_q];
+  wire dn_unset = ctx_unset_q[dn_ctx_q];
+  wire dn_good = !ctx_bad_q[dn_ctx_q] && !dn_unset && !dn_no_slot;
+  wire [NSC_W-1:0] dn_nsc = ctx_nsc_q[dn_ctx_q];
   wire [NSC_W-1:0] dn_k = {{(NSC_W - NKR_K_W) {1'b0}}, dn_snap[NKR_SNAP_K_LSB+:NKR_K_W]};
   wire [NSC_W-1:0] dn_free = (dn_nsc > dn_k) ? dn_nsc - dn_k : {NSC_W{1'b0}};
   wire [NKR_DOF_W-1:0] dn_dof = {{(NKR_DOF_W - NSC_W) {1'b0}}, dn_free} << NKR_ANT_W;
-  wire dn_est_sat = ctx_est_sat_q[rsd_done_ctx];
+  wire dn_est_sat = ctx_est_sat_q[dn_ctx_q];
+
+  // R is sized for a four-chip tree, so the difference never wraps
+  wire [NKR_RESID_W-1:0] dn_resid = dn_zsum_q - dn_sum_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -723,25 +699,26 @@ module nkr_che_ctrl #(
       che_err         <= {NKR_ERR_W{1'b0}};
       che_cnt         <= {NKR_CNT_W{1'b0}};
     end else begin
-      che_done_valid <= rsd_done_valid;
-      if (rsd_done_valid) begin
-        che_done_slot <= ctx_slot_q[rsd_done_ctx];
-        che_done_gen <= ctx_gen_q[rsd_done_ctx];
-        che_done_bundle <= ctx_bundle_q[rsd_done_ctx];
+      che_done_valid <= dn_valid_q;
+      if (dn_valid_q) begin
+        che_done_slot <= ctx_slot_q[dn_ctx_q];
+        che_done_gen <= ctx_gen_q[dn_ctx_q];
+        che_done_bundle <= ctx_bundle_q[dn_ctx_q];
         che_done_snap <= dn_snap;
-        che_done_resid <= dn_good ? ctx_zsum_q[rsd_done_ctx] - rsd_done_sum : {NKR_RESID_W{1'b0}};
+        che_done_resid <= dn_good ? dn_resid : {NKR_RESID_W{1'b0}};
         che_done_dof <= dn_good ? dn_dof : {NKR_DOF_W{1'b0}};
         che_done_flags <= {NKR_BF_W{1'b0}};
         che_done_flags[NKR_BF_INVALID] <= !dn_good;
         che_done_flags[NKR_BF_NO_SLOT] <= dn_no_slot;
         che_done_flags[NKR_BF_EST_SAT] <= dn_est_sat;
       end
-      che_err                  <= {NKR_ERR_W{1'b0}};
-      che_err[NKR_ERR_FRAMING] <= trk_drop_s0;
-      che_err[NKR_ERR_NO_SLOT] <= alc_wait_s3 && !alc_ok_s3;
-      che_err[NKR_ERR_EST_SAT] <= rsd_done_valid && dn_est_sat;
-      che_cnt                  <= {NKR_CNT_W{1'b0}};
-      che_cnt[NKR_CNT_EST_SAT] <= rsd_done_valid && dn_est_sat;
+      che_err                      <= {NKR_ERR_W{1'b0}};
+      che_err[NKR_ERR_FRAMING]     <= trk_drop_s0;
+      che_err[NKR_ERR_NO_SLOT]     <= alc_wait_s3 && !alc_ok_s3;
+      che_err[NKR_ERR_EST_SAT]     <= dn_valid_q && dn_est_sat;
+      che_err[NKR_ERR_PILOT_UNSET] <= dn_valid_q && dn_unset;
+      che_cnt                      <= {NKR_CNT_W{1'b0}};
+      che_cnt[NKR_CNT_EST_SAT]     <= dn_valid_q && dn_est_sat;
     end
   end
 

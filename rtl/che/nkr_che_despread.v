@@ -7,18 +7,25 @@ module nkr_che_despread #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    dsp_data_s0,
-    dsp_sc_s0,
-    dsp_bundle_s0,
-    dsp_snap_s0,
-    dsp_pilot_s1,
-    dsp_quad_s4,
-    dsp_quad_s5,
-    dsp_enable_s5,
-    dsp_negate_s5,
-    dsp_z_s5,
-    dsp_energy_s10
+    input clk,
+    input [NKR_BEAT_W-1:0] dsp_data_s0,
+    // The offset in the bundle is below 84, so it is formed modulo 256 and
+    // the high bits of the subcarrier and bundle are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [NKR_SC_W-1:0] dsp_sc_s0,
+    input [NKR_BUNDLE_W-1:0] dsp_bundle_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Only the geometry fields of the snapshot are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [NKR_SNAP_W-1:0] dsp_snap_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input [2*NKR_PILOT_W-1:0] dsp_pilot_s1,
+    output reg [1:0] dsp_quad_s4,
+    output reg [1:0] dsp_quad_s5,
+    output reg [3:0] dsp_enable_s5,
+    output reg [3:0] dsp_negate_s5,
+    output reg [NKR_LANES*2*NKR_Z_W-1:0] dsp_z_s5,
+    output [ENERGY_W-1:0] dsp_energy_s10
 );
 
   `include "nkr_defs.vh"
@@ -39,26 +46,6 @@ module nkr_che_despread #(
   localparam signed [SUM_W-1:0] ROUND_HALF = 1 << 11;
   localparam signed [ROUNDED_W-1:0] Z_MAX = (1 << (NKR_Z_W - 1)) - 1;
   localparam signed [ROUNDED_W-1:0] Z_MIN = -((1 << (NKR_Z_W - 1)) - 1);
-
-  input clk;
-  input [NKR_BEAT_W-1:0] dsp_data_s0;
-  // The offset in the bundle is below 84, so it is formed modulo 256 and
-  // the high bits of the subcarrier and bundle are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [NKR_SC_W-1:0] dsp_sc_s0;
-  input [NKR_BUNDLE_W-1:0] dsp_bundle_s0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Only the geometry fields of the snapshot are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [NKR_SNAP_W-1:0] dsp_snap_s0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input [2*NKR_PILOT_W-1:0] dsp_pilot_s1;
-  output reg [1:0] dsp_quad_s4;
-  output reg [1:0] dsp_quad_s5;
-  output reg [3:0] dsp_enable_s5;
-  output reg [3:0] dsp_negate_s5;
-  output reg [NKR_LANES*2*NKR_Z_W-1:0] dsp_z_s5;
-  output [ENERGY_W-1:0] dsp_energy_s10;
 
   // ==========================================================================
   // Despread input z = sat19(rnd(conj(p) * y, 12))

@@ -7,12 +7,9 @@
 // ============================================================================
 
 module nkr_che_divmod_rom (
-    index,
-    value
+    input      [8:0] index,
+    output reg [8:0] value
 );
-
-  input [8:0] index;
-  output reg [8:0] value;
 
   always @(*) begin
     case (index)

@@ -7,22 +7,22 @@ module nkr_che_est #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    itm_valid_f2,
-    itm_ctx_f2,
-    itm_quad_f2,
-    itm_half_f2,
-    itm_recip_f2,
-    itm_scale_f2,
-    itm_slot_f2,
-    itm_sums_f2,
-    est_sat_valid,
-    est_sat_ctx,
-    che_wr_valid,
-    che_wr_slot,
-    che_wr_quad,
-    che_wr_data
+    input clk,
+    input rst_n,
+    input itm_valid_f2,
+    input [CTX_W-1:0] itm_ctx_f2,
+    input [NKR_QUAD_IDX_W-1:0] itm_quad_f2,
+    input itm_half_f2,
+    input [NKR_LAYERS*RECIP_W-1:0] itm_recip_f2,
+    input [2:0] itm_scale_f2,
+    input [NKR_WST_SLOT_W-1:0] itm_slot_f2,
+    input [COMPONENTS*SUM_W-1:0] itm_sums_f2,
+    output reg est_sat_valid,
+    output reg [CTX_W-1:0] est_sat_ctx,
+    output reg che_wr_valid,
+    output reg [NKR_WST_SLOT_W-1:0] che_wr_slot,
+    output reg [NKR_QUAD_IDX_W-1:0] che_wr_quad,
+    output reg [NKR_QUAD_W-1:0] che_wr_data
 );
 
   `include "nkr_defs.vh"
@@ -38,43 +38,28 @@ module nkr_che_est #(
   localparam FULL_W = SUM_W + RECIP_W + 1;
   localparam COMPONENTS = 2 * NKR_LAYERS * 2;
   localparam SHIFTED_W = FULL_W - 19;
+  localparam STAGES = 4;
+  localparam signed [SHIFTED_W:0] ROUND_ONE = 1;
   localparam signed [SHIFTED_W-1:0] EST_MAX = NKR_EST_MAX;
   localparam signed [SHIFTED_W-1:0] EST_MIN = -NKR_EST_MAX;
   localparam PAIR_W = 2 * NKR_ROW_W;
 
-  input clk;
-  input rst_n;
-  input itm_valid_f2;
-  input [CTX_W-1:0] itm_ctx_f2;
-  input [NKR_QUAD_IDX_W-1:0] itm_quad_f2;
-  input itm_half_f2;
-  input [NKR_LAYERS*RECIP_W-1:0] itm_recip_f2;
-  input [2:0] itm_scale_f2;
-  input [NKR_WST_SLOT_W-1:0] itm_slot_f2;
-  input [COMPONENTS*SUM_W-1:0] itm_sums_f2;
-  output reg est_sat_valid;
-  output reg [CTX_W-1:0] est_sat_ctx;
-  output reg che_wr_valid;
-  output reg [NKR_WST_SLOT_W-1:0] che_wr_slot;
-  output reg [NKR_QUAD_IDX_W-1:0] che_wr_quad;
-  output reg [NKR_QUAD_W-1:0] che_wr_data;
-
   // ==========================================================================
-  // Item tags, e1 to e3
+  // Item tags, e1 to e4
   // ==========================================================================
-  reg [2:0] est_valid_q;
-  reg [CTX_W-1:0] est_ctx_q[0:2];
-  reg [NKR_QUAD_IDX_W-1:0] est_quad_q[0:2];
-  reg [2:0] est_half_q;
-  reg [2:0] est_scale_q[0:2];
-  reg [NKR_WST_SLOT_W-1:0] est_slot_q[0:2];
+  reg [STAGES-1:0] est_valid_q;
+  reg [CTX_W-1:0] est_ctx_q[0:STAGES-1];
+  reg [NKR_QUAD_IDX_W-1:0] est_quad_q[0:STAGES-1];
+  reg [STAGES-1:0] est_half_q;
+  reg [2:0] est_scale_q[0:STAGES-1];
+  reg [NKR_WST_SLOT_W-1:0] est_slot_q[0:STAGES-1];
   integer stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      est_valid_q <= 3'b000;
+      est_valid_q <= {STAGES{1'b0}};
     end else begin
-      est_valid_q <= {est_valid_q[1:0], itm_valid_f2};
+      est_valid_q <= {est_valid_q[STAGES-2:0], itm_valid_f2};
     end
   end
 
@@ -83,8 +68,8 @@ module nkr_che_est #(
     est_quad_q[0]  <= itm_quad_f2;
     est_scale_q[0] <= itm_scale_f2;
     est_slot_q[0]  <= itm_slot_f2;
-    est_half_q     <= {est_half_q[1:0], itm_half_f2};
-    for (stage = 1; stage < 3; stage = stage + 1) begin
+    est_half_q     <= {est_half_q[STAGES-2:0], itm_half_f2};
+    for (stage = 1; stage < STAGES; stage = stage + 1) begin
       est_ctx_q[stage]   <= est_ctx_q[stage-1];
       est_quad_q[stage]  <= est_quad_q[stage-1];
       est_scale_q[stage] <= est_scale_q[stage-1];
@@ -96,9 +81,8 @@ module nkr_che_est #(
   // h = sat18(rnd(S * RECIP, 26 - F)), one component a lane
   // ==========================================================================
   // RECIP is split in two so that each multiply is at most 26 x 14 bits.
-  wire [COMPONENTS*NKR_EST_W-1:0] est_h_e3;
-  wire [COMPONENTS-1:0] est_clamp_e3;
-  wire [2:0] est_scale_e1 = est_scale_q[0];
+  wire [COMPONENTS*NKR_EST_W-1:0] est_h_e4;
+  wire [COMPONENTS-1:0] est_clamp_e4;
   wire [2:0] est_scale_e2 = est_scale_q[1];
 
   genvar comp;
@@ -107,12 +91,8 @@ module nkr_che_est #(
       localparam LAYER = (comp / 2) % NKR_LAYERS;
       wire signed [SUM_W-1:0] est_sum_f2 = itm_sums_f2[comp*SUM_W+:SUM_W];
       wire [RECIP_W-1:0] est_recip_f2 = itm_recip_f2[LAYER*RECIP_W+:RECIP_W];
-      wire signed [SUM_W-1:0] est_recip_hi_f2 = {
-        {(SUM_W - RECIP_HI_W) {1'b0}}, est_recip_f2[RECIP_W-1:RECIP_LO_W]
-      };
-      wire signed [SUM_W-1:0] est_recip_lo_f2 = {
-        {(SUM_W - RECIP_LO_W) {1'b0}}, est_recip_f2[RECIP_LO_W-1:0]
-      };
+      wire signed [RECIP_HI_W:0] est_recip_hi_f2 = {1'b0, est_recip_f2[RECIP_W-1:RECIP_LO_W]};
+      wire signed [RECIP_LO_W:0] est_recip_lo_f2 = {1'b0, est_recip_f2[RECIP_LO_W-1:0]};
 
       // e1: partial products
       reg signed [HI_PROD_W-1:0] est_hi_e1;
@@ -123,50 +103,59 @@ module nkr_che_est #(
         est_lo_e1 <= est_sum_f2 * est_recip_lo_f2;
       end
 
-      // e2: product with the rounding half of the shift 26 - F
+      // e2: full product
       wire signed [FULL_W-1:0] est_hi_wide_e1 = {est_hi_e1, {RECIP_LO_W{1'b0}}};
       wire signed [FULL_W-1:0] est_lo_wide_e1 = {
         {(FULL_W - LO_PROD_W) {est_lo_e1[LO_PROD_W-1]}}, est_lo_e1
       };
-      wire signed [FULL_W-1:0] est_half_e1 = {{(FULL_W - 1) {1'b0}}, 1'b1} << (5'd25 -
-                                              {2'b00, est_scale_e1});
       reg signed [FULL_W-1:0] est_full_e2;
 
       always @(posedge clk) begin
-        est_full_e2 <= est_hi_wide_e1 + est_lo_wide_e1 + est_half_e1;
+        est_full_e2 <= est_hi_wide_e1 + est_lo_wide_e1;
       end
 
-      // e3: shift and saturation
-      // The low 19 bits are always shifted out, because F is at most 7.
+      // e3: rnd(x, s) as (floor(x / 2^(s-1)) + 1) / 2, with s = 26 - F
+      // The low 18 bits are always shifted out, because F is at most 7.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [FULL_W-1:0] est_shifted_e2 = est_full_e2 >>> (5'd26 - {2'b00, est_scale_e2});
+      wire signed [ FULL_W-1:0] est_shifted_e2 = est_full_e2 >>> (5'd25 - {2'b00, est_scale_e2});
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [SHIFTED_W-1:0] est_value_e2 = est_shifted_e2[SHIFTED_W-1:0];
+      wire signed [SHIFTED_W:0] est_twice_e2 = est_shifted_e2[SHIFTED_W:0];
+      // Bit 0 is dropped by the halving
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg signed  [SHIFTED_W:0] est_twice_e3;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        est_twice_e3 <= est_twice_e2 + ROUND_ONE;
+      end
+
+      // e4: saturation
+      wire signed [SHIFTED_W-1:0] est_value_e3 = est_twice_e3[SHIFTED_W:1];
       reg [NKR_EST_W-1:0] est_h_q;
       reg est_clamp_q;
 
       always @(posedge clk) begin
-        est_h_q     <= (est_value_e2 > EST_MAX) ? EST_MAX[NKR_EST_W-1:0] :
-                       (est_value_e2 < EST_MIN) ? EST_MIN[NKR_EST_W-1:0] :
-                       est_value_e2[NKR_EST_W-1:0];
-        est_clamp_q <= est_value_e2 > EST_MAX || est_value_e2 < EST_MIN;
+        est_h_q     <= (est_value_e3 > EST_MAX) ? EST_MAX[NKR_EST_W-1:0] :
+                       (est_value_e3 < EST_MIN) ? EST_MIN[NKR_EST_W-1:0] :
+                       est_value_e3[NKR_EST_W-1:0];
+        est_clamp_q <= est_value_e3 > EST_MAX || est_value_e3 < EST_MIN;
       end
 
-      assign est_h_e3[comp*NKR_EST_W+:NKR_EST_W] = est_h_q;
-      assign est_clamp_e3[comp] = est_clamp_q;
+      assign est_h_e4[comp*NKR_EST_W+:NKR_EST_W] = est_h_q;
+      assign est_clamp_e4[comp] = est_clamp_q;
     end
   endgenerate
 
   // ==========================================================================
-  // Quad assembly and write, e4
+  // Quad assembly and write, e5
   // ==========================================================================
   // Item component (a, l, c) is antenna a of the pair, layer l, I or Q, the
   // same order as a row pair of the write.
   reg [PAIR_W-1:0] est_low_pair_q;
 
   always @(posedge clk) begin
-    if (est_valid_q[2] && !est_half_q[2]) begin
-      est_low_pair_q <= est_h_e3;
+    if (est_valid_q[3] && !est_half_q[3]) begin
+      est_low_pair_q <= est_h_e4;
     end
   end
 
@@ -178,19 +167,19 @@ module nkr_che_est #(
       est_sat_valid <= 1'b0;
       est_sat_ctx   <= {CTX_W{1'b0}};
     end else begin
-      che_wr_valid  <= est_valid_q[2] && est_half_q[2];
-      est_sat_valid <= est_valid_q[2] && est_clamp_e3 != {COMPONENTS{1'b0}};
-      est_sat_ctx   <= est_ctx_q[2];
-      if (est_valid_q[2] && est_half_q[2]) begin
-        che_wr_slot <= est_slot_q[2];
-        che_wr_quad <= est_quad_q[2];
+      che_wr_valid  <= est_valid_q[3] && est_half_q[3];
+      est_sat_valid <= est_valid_q[3] && est_clamp_e4 != {COMPONENTS{1'b0}};
+      est_sat_ctx   <= est_ctx_q[3];
+      if (est_valid_q[3] && est_half_q[3]) begin
+        che_wr_slot <= est_slot_q[3];
+        che_wr_quad <= est_quad_q[3];
       end
     end
   end
 
   always @(posedge clk) begin
-    if (est_valid_q[2] && est_half_q[2]) begin
-      che_wr_data <= {est_h_e3, est_low_pair_q};
+    if (est_valid_q[3] && est_half_q[3]) begin
+      che_wr_data <= {est_h_e4, est_low_pair_q};
     end
   end
 

@@ -7,17 +7,18 @@ module nkr_che_pilot #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    pil_lookup_s0,
-    pil_addr_s0,
-    pil_value_s1,
-    seq_pil_req,
-    seq_pil_we,
-    seq_pil_addr,
-    seq_pil_wdata,
-    che_pil_ack,
-    che_pil_rdata
+    input clk,
+    input rst_n,
+    input pil_lookup_s0,
+    input [NKR_SC_W-1:0] pil_addr_s0,
+    output [PILOT_WORD_W-1:0] pil_value_s2,
+    output pil_unset_s2,
+    input seq_pil_req,
+    input seq_pil_we,
+    input [NKR_SC_W-1:0] seq_pil_addr,
+    input [PILOT_WORD_W-1:0] seq_pil_wdata,
+    output reg che_pil_ack,
+    output [PILOT_WORD_W-1:0] che_pil_rdata
 );
 
   `include "nkr_defs.vh"
@@ -25,45 +26,35 @@ module nkr_che_pilot #(
 
   localparam PILOT_DEPTH = 1 << NKR_SC_W;
   localparam PILOT_WORD_W = 2 * NKR_PILOT_W;
-  localparam [NKR_SC_W-1:0] ADDR_ONE = 1;
-  localparam [NKR_SC_W-1:0] ADDR_LAST = PILOT_DEPTH - 1;
-
-  input clk;
-  input rst_n;
-  input pil_lookup_s0;
-  input [NKR_SC_W-1:0] pil_addr_s0;
-  output [PILOT_WORD_W-1:0] pil_value_s1;
-  input seq_pil_req;
-  input seq_pil_we;
-  input [NKR_SC_W-1:0] seq_pil_addr;
-  input [PILOT_WORD_W-1:0] seq_pil_wdata;
-  output reg che_pil_ack;
-  output [PILOT_WORD_W-1:0] che_pil_rdata;
+  localparam [PILOT_DEPTH-1:0] ENTRY_ONE = 1;
 
   // --------------------------------------------------------------------------
   // Port arbitration
   // --------------------------------------------------------------------------
-  // The table is cleared after reset, one word in every cycle without a
-  // lookup. Lookups win every cycle, and a register access is taken in a
-  // free cycle after the clear. The request is still high in the cycle of
-  // its acknowledge, so no grant is given then.
-  reg                 pil_clear_q;
-  reg  [NKR_SC_W-1:0] pil_clear_addr_q;
+  // Lookups win every cycle and a register access takes the next free one.
+  // The request is still high in the cycle of its acknowledge, so no grant
+  // is given then.
+  wire                   pil_grant = seq_pil_req && !pil_lookup_s0 && !che_pil_ack;
 
-  wire                pil_clear_wr = pil_clear_q && !pil_lookup_s0;
-  wire                pil_grant = seq_pil_req && !pil_lookup_s0 && !pil_clear_q && !che_pil_ack;
+  // --------------------------------------------------------------------------
+  // Written entries
+  // --------------------------------------------------------------------------
+  // The table is never cleared. One flop an entry records a write since the
+  // core reset, and an entry without one reads as zero on both ports.
+  reg  [PILOT_DEPTH-1:0] pil_written_q;
+  reg                    pil_acc_written_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pil_clear_q      <= 1'b1;
-      pil_clear_addr_q <= {NKR_SC_W{1'b0}};
-      che_pil_ack      <= 1'b0;
+      pil_written_q     <= {PILOT_DEPTH{1'b0}};
+      pil_acc_written_q <= 1'b0;
+      che_pil_ack       <= 1'b0;
     end else begin
-      if (pil_clear_wr) begin
-        pil_clear_addr_q <= pil_clear_addr_q + ADDR_ONE;
-        if (pil_clear_addr_q == ADDR_LAST) begin
-          pil_clear_q <= 1'b0;
-        end
+      if (pil_grant && seq_pil_we) begin
+        pil_written_q <= pil_written_q | (ENTRY_ONE << seq_pil_addr);
+      end
+      if (pil_grant) begin
+        pil_acc_written_q <= pil_written_q[seq_pil_addr];
       end
       che_pil_ack <= pil_grant;
     end
@@ -72,11 +63,9 @@ module nkr_che_pilot #(
   // --------------------------------------------------------------------------
   // Table
   // --------------------------------------------------------------------------
-  wire pil_ram_en = pil_lookup_s0 || pil_clear_wr || pil_grant;
-  wire pil_ram_we = !pil_lookup_s0 && (pil_clear_wr || seq_pil_we);
-  wire [    NKR_SC_W-1:0] pil_ram_addr = pil_lookup_s0 ? pil_addr_s0 :
-                                         pil_clear_q ? pil_clear_addr_q : seq_pil_addr;
-  wire [PILOT_WORD_W-1:0] pil_ram_wdata = pil_clear_q ? {PILOT_WORD_W{1'b0}} : seq_pil_wdata;
+  wire                    pil_ram_en = pil_lookup_s0 || pil_grant;
+  wire                    pil_ram_we = !pil_lookup_s0 && seq_pil_we;
+  wire [    NKR_SC_W-1:0] pil_ram_addr = pil_lookup_s0 ? pil_addr_s0 : seq_pil_addr;
   wire [PILOT_WORD_W-1:0] pil_ram_rdata;
 
   nkr_ram_sp #(
@@ -85,39 +74,45 @@ module nkr_che_pilot #(
       .ADDR_W(NKR_SC_W)
   ) u_table (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (pil_ram_en),
       .we   (pil_ram_we),
       .addr (pil_ram_addr),
-      .wdata(pil_ram_wdata),
+      .wdata(seq_pil_wdata),
       .rdata(pil_ram_rdata)
   );
 
-  assign che_pil_rdata = pil_ram_rdata;
+  assign che_pil_rdata = pil_acc_written_q ? pil_ram_rdata : {PILOT_WORD_W{1'b0}};
 
   // --------------------------------------------------------------------------
   // Pilot of the RE
   // --------------------------------------------------------------------------
-  // A lookup during the clear may meet a word not yet cleared, so it reads
-  // as zero.
+  // The value is registered after the read and held for the later beats of
+  // the RE, so no arithmetic follows the macro output in the same cycle.
   reg                    pil_lookup_s1;
-  reg                    pil_blank_s1;
-  reg [PILOT_WORD_W-1:0] pil_hold_q;
+  reg                    pil_unset_s1;
+  reg [PILOT_WORD_W-1:0] pil_value_q;
+  reg                    pil_unset_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pil_lookup_s1 <= 1'b0;
-      pil_blank_s1  <= 1'b1;
-      pil_hold_q    <= {PILOT_WORD_W{1'b0}};
+      pil_unset_s1  <= 1'b0;
+      pil_value_q   <= {PILOT_WORD_W{1'b0}};
+      pil_unset_q   <= 1'b0;
     end else begin
       pil_lookup_s1 <= pil_lookup_s0;
-      pil_blank_s1  <= pil_clear_q;
-      if (pil_lookup_s1) begin
-        pil_hold_q <= pil_value_s1;
+      if (pil_lookup_s0) begin
+        pil_unset_s1 <= !pil_written_q[pil_addr_s0];
       end
+      if (pil_lookup_s1) begin
+        pil_value_q <= pil_unset_s1 ? {PILOT_WORD_W{1'b0}} : pil_ram_rdata;
+      end
+      pil_unset_q <= pil_lookup_s1 && pil_unset_s1;
     end
   end
 
-  assign pil_value_s1 = !pil_lookup_s1 ? pil_hold_q :
-                        pil_blank_s1 ? {PILOT_WORD_W{1'b0}} : pil_ram_rdata;
+  assign pil_value_s2 = pil_value_q;
+  assign pil_unset_s2 = pil_unset_q;
 
 endmodule

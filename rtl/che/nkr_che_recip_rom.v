@@ -7,12 +7,9 @@
 // ============================================================================
 
 module nkr_che_recip_rom (
-    index,
-    value
+    input      [ 6:0] index,
+    output reg [24:0] value
 );
-
-  input [6:0] index;
-  output reg [24:0] value;
 
   always @(*) begin
     case (index)

@@ -7,24 +7,25 @@ module nkr_che_resid #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    itm_valid_f2,
-    itm_token_f2,
-    itm_ctx_f2,
-    itm_first_f2,
-    itm_last_f2,
-    itm_recip_f2,
-    itm_sums_f2,
-    rsd_done_valid,
-    rsd_done_ctx,
-    rsd_done_sum
+    input clk,
+    input rst_n,
+    input itm_valid_f2,
+    input itm_token_f2,
+    input [CTX_W-1:0] itm_ctx_f2,
+    input itm_first_f2,
+    input itm_last_f2,
+    input [NKR_LAYERS*RECIP_W-1:0] itm_recip_f2,
+    input [TERMS*2*SUM_W-1:0] itm_sums_f2,
+    output reg rsd_done_valid,
+    output reg [CTX_W-1:0] rsd_done_ctx,
+    output reg [NKR_RESID_W-1:0] rsd_done_sum
 );
 
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
 
-  // Every term rnd(|S|^2 * RECIP, 24) is summed modulo 2^48, the width of R.
+  // Every term rnd(|S|^2 * RECIP, 24) is summed modulo 2^NKR_RESID_W. The
+  // projected energy never exceeds sum |z|^2, which fits that width.
   localparam CTX_W = 2;
   localparam SUM_W = 26;
   localparam HALF_W = 13;
@@ -37,24 +38,12 @@ module nkr_che_resid #(
   localparam ENERGY_W = 2 * SUM_W;
   localparam X_HALF_W = ENERGY_W / 2;
   localparam PROD_W = X_HALF_W + RECIP_HI_W;
+  localparam HH_SHIFT = X_HALF_W + RECIP_LO_W;
   localparam TERM_FULL_W = NKR_RESID_W + 24;
   localparam LEVELS = $clog2(TERMS);
   localparam NODES = 2 * TERMS - 1;
-  localparam TAG_STAGES = 5 + LEVELS;
+  localparam TAG_STAGES = 7 + LEVELS;
   localparam [TERM_FULL_W-1:0] ROUND_HALF = 1 << 23;
-
-  input clk;
-  input rst_n;
-  input itm_valid_f2;
-  input itm_token_f2;
-  input [CTX_W-1:0] itm_ctx_f2;
-  input itm_first_f2;
-  input itm_last_f2;
-  input [NKR_LAYERS*RECIP_W-1:0] itm_recip_f2;
-  input [TERMS*2*SUM_W-1:0] itm_sums_f2;
-  output reg rsd_done_valid;
-  output reg [CTX_W-1:0] rsd_done_ctx;
-  output reg [NKR_RESID_W-1:0] rsd_done_sum;
 
   // ==========================================================================
   // Item tags, r1 to the end of the tree
@@ -66,6 +55,7 @@ module nkr_che_resid #(
   reg [CTX_W-1:0] rsd_ctx_q[0:TAG_STAGES-1];
   reg [NKR_LAYERS*RECIP_W-1:0] rsd_recip_r1;
   reg [NKR_LAYERS*RECIP_W-1:0] rsd_recip_r2;
+  reg [NKR_LAYERS*RECIP_W-1:0] rsd_recip_r3;
   integer stage;
 
   always @(posedge clk or negedge rst_n) begin
@@ -87,12 +77,13 @@ module nkr_che_resid #(
     end
     rsd_recip_r1 <= itm_recip_f2;
     rsd_recip_r2 <= rsd_recip_r1;
+    rsd_recip_r3 <= rsd_recip_r2;
   end
 
   // ==========================================================================
-  // Terms, r1 to r4
+  // Terms, r1 to r6
   // ==========================================================================
-  wire [TERMS*NKR_RESID_W-1:0] rsd_term_r4;
+  wire [TERMS*NKR_RESID_W-1:0] rsd_term_r6;
 
   genvar term;
   generate
@@ -100,14 +91,11 @@ module nkr_che_resid #(
       localparam LAYER = term % NKR_LAYERS;
       wire signed [SUM_W-1:0] rsd_si_f2 = itm_sums_f2[(2*term)*SUM_W+:SUM_W];
       wire signed [SUM_W-1:0] rsd_sq_f2 = itm_sums_f2[(2*term+1)*SUM_W+:SUM_W];
-      wire signed [SUM_W-1:0] rsd_si_hi_f2 = {
-        {HALF_W{rsd_si_f2[SUM_W-1]}}, rsd_si_f2[SUM_W-1:HALF_W]
-      };
-      wire signed [SUM_W-1:0] rsd_si_lo_f2 = {{HALF_W{1'b0}}, rsd_si_f2[HALF_W-1:0]};
-      wire signed [SUM_W-1:0] rsd_sq_hi_f2 = {
-        {HALF_W{rsd_sq_f2[SUM_W-1]}}, rsd_sq_f2[SUM_W-1:HALF_W]
-      };
-      wire signed [SUM_W-1:0] rsd_sq_lo_f2 = {{HALF_W{1'b0}}, rsd_sq_f2[HALF_W-1:0]};
+      // Halves at their own width, so each multiply is 26 x 13 or 26 x 14
+      wire signed [HALF_W-1:0] rsd_si_hi_f2 = rsd_si_f2[SUM_W-1:HALF_W];
+      wire signed [HALF_W:0] rsd_si_lo_f2 = {1'b0, rsd_si_f2[HALF_W-1:0]};
+      wire signed [HALF_W-1:0] rsd_sq_hi_f2 = rsd_sq_f2[SUM_W-1:HALF_W];
+      wire signed [HALF_W:0] rsd_sq_lo_f2 = {1'b0, rsd_sq_f2[HALF_W-1:0]};
 
       // r1: squares in two halves, S^2 = S * S_hi * 2^13 + S * S_lo
       reg signed [SQ_HI_W-1:0] rsd_ii_hi_r1;
@@ -122,70 +110,87 @@ module nkr_che_resid #(
         rsd_qq_lo_r1 <= rsd_sq_f2 * rsd_sq_lo_f2;
       end
 
-      // r2: |S|^2, below 2^51
-      // |S|^2 is positive and below 2^51, so the two top bits are clear
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [ENERGY_W+1:0] rsd_energy_r1 =
+      // r2: S_I^2 and S_Q^2, one add each
+      wire signed [ENERGY_W+1:0] rsd_ii_r1 =
           {{(ENERGY_W + 2 - SQ_HI_W - HALF_W) {rsd_ii_hi_r1[SQ_HI_W-1]}}, rsd_ii_hi_r1,
            {HALF_W{1'b0}}} +
-          {{(ENERGY_W + 2 - SQ_LO_W) {rsd_ii_lo_r1[SQ_LO_W-1]}}, rsd_ii_lo_r1} +
+          {{(ENERGY_W + 2 - SQ_LO_W) {rsd_ii_lo_r1[SQ_LO_W-1]}}, rsd_ii_lo_r1};
+      wire signed [ENERGY_W+1:0] rsd_qq_r1 =
           {{(ENERGY_W + 2 - SQ_HI_W - HALF_W) {rsd_qq_hi_r1[SQ_HI_W-1]}}, rsd_qq_hi_r1,
            {HALF_W{1'b0}}} +
           {{(ENERGY_W + 2 - SQ_LO_W) {rsd_qq_lo_r1[SQ_LO_W-1]}}, rsd_qq_lo_r1};
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg [ENERGY_W-1:0] rsd_energy_r2;
+      reg signed [ENERGY_W+1:0] rsd_ii_r2;
+      reg signed [ENERGY_W+1:0] rsd_qq_r2;
 
       always @(posedge clk) begin
-        rsd_energy_r2 <= rsd_energy_r1[ENERGY_W-1:0];
+        rsd_ii_r2 <= rsd_ii_r1;
+        rsd_qq_r2 <= rsd_qq_r1;
       end
 
-      // r3: partial products of |S|^2 * RECIP
-      wire [RECIP_W-1:0] rsd_recip_r2_one = rsd_recip_r2[LAYER*RECIP_W+:RECIP_W];
-      wire [X_HALF_W-1:0] rsd_x_hi_r2 = rsd_energy_r2[ENERGY_W-1:X_HALF_W];
-      wire [X_HALF_W-1:0] rsd_x_lo_r2 = rsd_energy_r2[X_HALF_W-1:0];
-      wire [X_HALF_W-1:0] rsd_r_hi_r2 = {
-        {(X_HALF_W - RECIP_HI_W) {1'b0}}, rsd_recip_r2_one[RECIP_W-1:RECIP_LO_W]
-      };
-      wire [X_HALF_W-1:0] rsd_r_lo_r2 = {
-        {(X_HALF_W - RECIP_LO_W) {1'b0}}, rsd_recip_r2_one[RECIP_LO_W-1:0]
-      };
-      // Bits of the high partial product above bit 72 of the term are dropped
+      // r3: |S|^2, positive and below 2^51, so the two top bits are clear
       /* verilator lint_off UNUSEDSIGNAL */
-      reg [PROD_W-1:0] rsd_hh_r3;
+      wire signed [ENERGY_W+1:0] rsd_energy_r2 = rsd_ii_r2 + rsd_qq_r2;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg [PROD_W-1:0] rsd_hl_r3;
-      reg [PROD_W-1:0] rsd_lh_r3;
-      reg [PROD_W-1:0] rsd_ll_r3;
+      reg [ENERGY_W-1:0] rsd_energy_r3;
 
       always @(posedge clk) begin
-        rsd_hh_r3 <= rsd_x_hi_r2 * rsd_r_hi_r2;
-        rsd_hl_r3 <= rsd_x_hi_r2 * rsd_r_lo_r2;
-        rsd_lh_r3 <= rsd_x_lo_r2 * rsd_r_hi_r2;
-        rsd_ll_r3 <= rsd_x_lo_r2 * rsd_r_lo_r2;
+        rsd_energy_r3 <= rsd_energy_r2[ENERGY_W-1:0];
       end
 
-      // r4: rounded term, bits 71 to 24 of the product
-      // The bits above 72 of the partial products cannot reach the term, and
-      // the rounded bits below 24 are dropped.
+      // r4: partial products of |S|^2 * RECIP
+      wire [RECIP_W-1:0] rsd_recip_r3_one = rsd_recip_r3[LAYER*RECIP_W+:RECIP_W];
+      wire [X_HALF_W-1:0] rsd_x_hi_r3 = rsd_energy_r3[ENERGY_W-1:X_HALF_W];
+      wire [X_HALF_W-1:0] rsd_x_lo_r3 = rsd_energy_r3[X_HALF_W-1:0];
+      wire [X_HALF_W-1:0] rsd_r_hi_r3 = {
+        {(X_HALF_W - RECIP_HI_W) {1'b0}}, rsd_recip_r3_one[RECIP_W-1:RECIP_LO_W]
+      };
+      wire [X_HALF_W-1:0] rsd_r_lo_r3 = {
+        {(X_HALF_W - RECIP_LO_W) {1'b0}}, rsd_recip_r3_one[RECIP_LO_W-1:0]
+      };
+      reg [PROD_W-1:0] rsd_hh_r4;
+      reg [PROD_W-1:0] rsd_hl_r4;
+      reg [PROD_W-1:0] rsd_lh_r4;
+      reg [PROD_W-1:0] rsd_ll_r4;
+
+      always @(posedge clk) begin
+        rsd_hh_r4 <= rsd_x_hi_r3 * rsd_r_hi_r3;
+        rsd_hl_r4 <= rsd_x_hi_r3 * rsd_r_lo_r3;
+        rsd_lh_r4 <= rsd_x_lo_r3 * rsd_r_hi_r3;
+        rsd_ll_r4 <= rsd_x_lo_r3 * rsd_r_lo_r3;
+      end
+
+      // r5: two pair sums, one add each
+      // The rounding half sits in the zero low bits of the high-low product.
+      wire [TERM_FULL_W-1:0] rsd_upper_r4 =
+          {{(TERM_FULL_W - PROD_W - HH_SHIFT) {1'b0}}, rsd_hh_r4, {HH_SHIFT{1'b0}}} +
+          ({{(TERM_FULL_W - PROD_W - X_HALF_W) {1'b0}}, rsd_hl_r4, {X_HALF_W{1'b0}}} | ROUND_HALF);
+      wire [TERM_FULL_W-1:0] rsd_lower_r4 =
+          {{(TERM_FULL_W - PROD_W - RECIP_LO_W) {1'b0}}, rsd_lh_r4, {RECIP_LO_W{1'b0}}} +
+          {{(TERM_FULL_W - PROD_W) {1'b0}}, rsd_ll_r4};
+      reg [TERM_FULL_W-1:0] rsd_upper_r5;
+      reg [TERM_FULL_W-1:0] rsd_lower_r5;
+
+      always @(posedge clk) begin
+        rsd_upper_r5 <= rsd_upper_r4;
+        rsd_lower_r5 <= rsd_lower_r4;
+      end
+
+      // r6: rounded term, the rounded bits below 24 are dropped
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [TERM_FULL_W-1:0] rsd_full_r3 =
-          {rsd_hh_r3[TERM_FULL_W-X_HALF_W-RECIP_LO_W-1:0], {(X_HALF_W + RECIP_LO_W) {1'b0}}} +
-          {{(TERM_FULL_W - PROD_W - X_HALF_W) {1'b0}}, rsd_hl_r3, {X_HALF_W{1'b0}}} +
-          {{(TERM_FULL_W - PROD_W - RECIP_LO_W) {1'b0}}, rsd_lh_r3, {RECIP_LO_W{1'b0}}} +
-          {{(TERM_FULL_W - PROD_W) {1'b0}}, rsd_ll_r3} + ROUND_HALF;
+      wire [TERM_FULL_W-1:0] rsd_full_r5 = rsd_upper_r5 + rsd_lower_r5;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg [NKR_RESID_W-1:0] rsd_term_q;
+      reg  [NKR_RESID_W-1:0] rsd_term_q;
 
       always @(posedge clk) begin
-        rsd_term_q <= rsd_full_r3[TERM_FULL_W-1:24];
+        rsd_term_q <= rsd_full_r5[TERM_FULL_W-1:24];
       end
 
-      assign rsd_term_r4[term*NKR_RESID_W+:NKR_RESID_W] = rsd_term_q;
+      assign rsd_term_r6[term*NKR_RESID_W+:NKR_RESID_W] = rsd_term_q;
     end
   endgenerate
 
   // ==========================================================================
-  // Item sum, r5 onwards, and bundle sum
+  // Item sum, r7 onwards, and bundle sum
   // ==========================================================================
   // Node n of level k sits at index 2*TERMS - (2*TERMS >> k) + n.
   reg [NODES*NKR_RESID_W-1:0] rsd_tree_q;
@@ -194,7 +199,7 @@ module nkr_che_resid #(
 
   always @(posedge clk) begin
     for (node = 0; node < TERMS; node = node + 1) begin
-      rsd_tree_q[node*NKR_RESID_W+:NKR_RESID_W] <= rsd_term_r4[node*NKR_RESID_W+:NKR_RESID_W];
+      rsd_tree_q[node*NKR_RESID_W+:NKR_RESID_W] <= rsd_term_r6[node*NKR_RESID_W+:NKR_RESID_W];
     end
     for (level = 1; level <= LEVELS; level = level + 1) begin
       for (node = 0; node < (TERMS >> level); node = node + 1) begin

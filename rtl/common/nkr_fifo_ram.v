@@ -117,6 +117,7 @@ module nkr_fifo_ram #(
       .ADDR_W(ADDR_W)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (fifo_push),
       .wr_addr(fifo_wr_ptr_q),
       .wr_data(wr_data),
@@ -128,8 +129,11 @@ module nkr_fifo_ram #(
   // --------------------------------------------------------------------------
   // Output stage
   // --------------------------------------------------------------------------
-  // Two places keep a word a cycle flowing with one read in flight.
-  reg [WIDTH-1:0] fifo_out_data_q [0:1];
+  // Two places keep a word a cycle flowing with one read in flight. They are
+  // two registers, not an array, so that synthesis does not take a wide pair
+  // for a memory.
+  reg [WIDTH-1:0] fifo_out_data0_q;
+  reg [WIDTH-1:0] fifo_out_data1_q;
   reg             fifo_out_head_q;
   reg             fifo_out_tail_q;
 
@@ -158,14 +162,17 @@ module nkr_fifo_ram #(
   end
 
   always @(posedge clk) begin
-    if (fifo_read_s1) begin
-      fifo_out_data_q[fifo_out_tail_q] <= fifo_ram_rd_data;
+    if (fifo_read_s1 && !fifo_out_tail_q) begin
+      fifo_out_data0_q <= fifo_ram_rd_data;
+    end
+    if (fifo_read_s1 && fifo_out_tail_q) begin
+      fifo_out_data1_q <= fifo_ram_rd_data;
     end
   end
 
   assign wr_ready = fifo_wr_ready_q;
   assign rd_valid = fifo_out_count_q != 2'd0;
-  assign rd_data  = fifo_out_data_q[fifo_out_head_q];
+  assign rd_data  = fifo_out_head_q ? fifo_out_data1_q : fifo_out_data0_q;
   assign count    = fifo_count_q;
 
 endmodule

@@ -9,6 +9,7 @@ module nkr_ram_1r1w #(
     parameter MACRO  = 0
 ) (
     input               clk,
+    input               rst_n,
     input               wr_en,
     input  [ADDR_W-1:0] wr_addr,
     input  [ WIDTH-1:0] wr_data,
@@ -110,8 +111,15 @@ module nkr_ram_1r1w #(
       reg [ADDR_W-1:0] ram_wr_addr_s1;
       reg [ WIDTH-1:0] ram_wr_data_s1;
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ram_wr_en_s1 <= 1'b0;
+        end else begin
+          ram_wr_en_s1 <= wr_en;
+        end
+      end
+
       always @(posedge clk) begin
-        ram_wr_en_s1 <= wr_en;
         if (wr_en) begin
           ram_wr_addr_s1 <= wr_addr;
           ram_wr_data_s1 <= wr_data;
@@ -235,11 +243,19 @@ module nkr_ram_1r1w #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire [WIDTH-1:0] ram_macro_rdata = ram_row_rdata[WIDTH-1:0];
 
-      always @(posedge clk) begin
-        ram_from_macro_s1 <= rd_en && !ram_forward;
-        if (rd_en) begin
-          ram_row_s1 <= ram_rd_row[SEL_W-1:0];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ram_from_macro_s1 <= 1'b0;
+          ram_row_s1        <= {SEL_W{1'b0}};
+        end else begin
+          ram_from_macro_s1 <= rd_en && !ram_forward;
+          if (rd_en) begin
+            ram_row_s1 <= ram_rd_row[SEL_W-1:0];
+          end
         end
+      end
+
+      always @(posedge clk) begin
         if (ram_forward) begin
           ram_hold_q <= ram_wr_data_s1;
         end else if (ram_from_macro_s1) begin
@@ -254,8 +270,11 @@ module nkr_ram_1r1w #(
       // ----------------------------------------------------------------------
       // Flop array
       // ----------------------------------------------------------------------
-      reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
-      reg [WIDTH-1:0] ram_rd_data_s1;
+      reg  [WIDTH-1:0] ram_mem              [0:DEPTH-1];
+      reg  [WIDTH-1:0] ram_rd_data_s1;
+
+      // The flop array holds no control state
+      wire             unused_rst_n = rst_n;
 
       always @(posedge clk) begin
         if (wr_en) begin

@@ -9,6 +9,7 @@ module nkr_ram_sp #(
     parameter MACRO  = 0
 ) (
     input               clk,
+    input               rst_n,
     input               en,
     input               we,
     input  [ADDR_W-1:0] addr,
@@ -241,11 +242,19 @@ module nkr_ram_sp #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire [WIDTH-1:0] ram_macro_rdata = ram_row_rdata[WIDTH-1:0];
 
-      always @(posedge clk) begin
-        ram_read_s1 <= en && !we;
-        if (en && !we) begin
-          ram_row_s1 <= ram_row[SEL_W-1:0];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ram_read_s1 <= 1'b0;
+          ram_row_s1  <= {SEL_W{1'b0}};
+        end else begin
+          ram_read_s1 <= en && !we;
+          if (en && !we) begin
+            ram_row_s1 <= ram_row[SEL_W-1:0];
+          end
         end
+      end
+
+      always @(posedge clk) begin
         if (ram_read_s1) begin
           ram_hold_q <= ram_macro_rdata;
         end
@@ -258,8 +267,11 @@ module nkr_ram_sp #(
       // ----------------------------------------------------------------------
       // Flop array
       // ----------------------------------------------------------------------
-      reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
-      reg [WIDTH-1:0] ram_rdata_s1;
+      reg  [WIDTH-1:0] ram_mem              [0:DEPTH-1];
+      reg  [WIDTH-1:0] ram_rdata_s1;
+
+      // The flop array holds no control state
+      wire             unused_rst_n = rst_n;
 
       always @(posedge clk) begin
         if (en && we) begin

@@ -24,3 +24,9 @@ localparam NKR_IB_BEATS       = NKR_IB_FIELD_BEATS + NKR_LAYERS * NKR_IB_ROW_BEA
 localparam NKR_META_W         = NKR_MT_LAYER_W * NKR_LAYERS + 32;
 localparam NKR_MT_NOISE_LSB   = NKR_MT_LAYER_W * NKR_LAYERS;
 localparam NKR_MT_FLAGS_LSB   = NKR_MT_LAYER_W * NKR_LAYERS + 16;
+
+// Cycles from the last beat of a bundle's last pilot RE to che_done: ing's
+// pilot path, then che's closing, finalizer read-out and residual tree.
+localparam NKR_ING_PIL_LAT    = 7;
+localparam NKR_CHE_DONE_LAT   = 2 * NKR_QUADS + $clog2(2 * NKR_LAYERS) + 21;
+localparam NKR_PIL_DONE_LAT   = NKR_ING_PIL_LAT + NKR_CHE_DONE_LAT;

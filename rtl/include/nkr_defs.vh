@@ -25,7 +25,7 @@ localparam NKR_GRAM_CW        = 88;   // {Q, I}
 localparam NKR_PART_W         = 24;   // detector partial I or Q
 localparam NKR_PART_CW        = 48;   // {Q, I}
 localparam NKR_PART_FRAC      = 18;   // partial LSB is 2^-18 symbol
-localparam NKR_RESID_W        = 48;
+localparam NKR_RESID_W        = 54;   // signed, holds a 4-chip tree of 128 antennas
 localparam NKR_DOF_W          = 16;
 localparam NKR_RECIP_N_W      = 24;   // fraction bits of round(2^24/n), one more for n = 1
 localparam NKR_RECIP_N_MAX    = 84;   // largest L*n_g
@@ -125,7 +125,7 @@ localparam NKR_SNAP_W         = 44;
 localparam NKR_SNAP_K_LSB     = 0;    // [4:0]   layer count K
 localparam NKR_SNAP_L_LSB     = 5;    // [7:5]   cover length 2 or 4
 localparam NKR_SNAP_P_LSB     = 8;    // [10:8]  bundle PRBs 1, 2 or 4
-localparam NKR_SNAP_F_LSB     = 11;   // [13:11] estimate scale F 2..6
+localparam NKR_SNAP_F_LSB     = 11;   // [13:11] estimate scale F 1..6
 localparam NKR_SNAP_ZF_LSB    = 14;   // [14]    1 for ZF
 localparam NKR_SNAP_FIRST_LSB = 15;   // [23:15] first active PRB
 localparam NKR_SNAP_COUNT_LSB = 24;   // [32:24] active PRB count
@@ -141,8 +141,8 @@ localparam NKR_BT_GEN_LSB     = 0;    // [18:0]  generation
 localparam NKR_BT_BUNDLE_LSB  = 19;   // [26:19] bundle
 localparam NKR_BT_SNAP_LSB    = 27;   // [70:27] snapshot
 localparam NKR_BT_FLAGS_LSB   = 71;   // [86:71] bundle flags (NKR_BF_*)
-localparam NKR_BT_RESID_LSB   = 87;   // [134:87]  Gram: residual energy
-localparam NKR_BT_DOF_LSB     = 135;  // [150:135] Gram: degrees of freedom
+localparam NKR_BT_RESID_LSB   = 87;   // [140:87]  Gram: residual energy
+localparam NKR_BT_DOF_LSB     = 141;  // [156:141] Gram: degrees of freedom
 localparam NKR_BT_NOISE_LSB   = 87;   // [102:87]  inverse: noise UF16
 // Gram body, five 44-bit scalars a beat at [44i+43:44i], scalar 2n is
 // Re G_n and 2n+1 is Im G_n, n counting the upper triangle row by row
@@ -211,6 +211,9 @@ localparam NKR_ERR_DL_SAT     = 18;
 localparam NKR_ERR_NO_WEIGHTS = 19;
 localparam NKR_ERR_COMMIT     = 20;   // event, not an error
 localparam NKR_ERR_CFG_MISM   = 21;
+localparam NKR_ERR_CFG_LATE   = 22;   // COMMIT named the slot in progress
+localparam NKR_ERR_PILOT_UNSET = 23;  // pilot entry not written since reset
+localparam NKR_ERR_USED       = 24;
 
 // ----------------------------------------------------------------------------
 // Event counters (one source unit each)
@@ -289,7 +292,7 @@ localparam NKR_RST_F          = 3'd4;
 localparam NKR_RST_GAIN_REF   = 4'd0;
 localparam NKR_RST_FLOOR      = 16'h0400;  // 1.0 input LSB^2
 localparam NKR_RST_ZF_TH      = 16'h0010;  // 2^-12 of the normalized pivot
-localparam NKR_RST_MM_TH      = 16'h0200;  // 2.0 times sigma^2
+localparam NKR_RST_MM_TH      = 16'h4000;  // 64.0 times sigma^2
 localparam NKR_RST_TIMEOUT    = 16'd4096;
 
 // ----------------------------------------------------------------------------

@@ -8,49 +8,54 @@ module nkr_ing #(
     parameter NKR_PRBS     = 273,
     parameter FIFO_RES     = 32
 ) (
-    clk,
-    rst_n,
-    ul_in_tvalid,
-    ul_in_tready,
-    ul_in_tdata,
-    ul_in_tuser,
-    ul_in_tlast,
-    cfg_snap,
-    cfg_gain_ref,
-    ing_sched_slot,
-    ing_sched_symbol,
-    seq_sched_class,
-    ing_slot_start,
-    ing_slot_sfn,
-    ing_slot_slot,
-    ing_pil_valid,
-    ing_pil_data,
-    ing_pil_beat,
-    ing_pil_last,
-    ing_pil_tag,
-    ing_pil_bundle,
-    ing_pil_bundle_first,
-    ing_pil_bundle_last,
-    ing_pil_snap,
-    ing_pil_flags,
-    ing_sym_start,
-    ing_dat_valid,
-    mac_dat_ready,
-    ing_dat_data,
-    ing_dat_beat,
-    ing_dat_last,
-    ing_dat_tag,
-    ing_dat_bundle,
-    ing_dat_gen,
-    ing_dat_flags,
-    ing_dat_snap,
-    ing_sat_inc,
-    ing_pwr_valid,
-    ing_pwr_tag,
-    ing_pwr_sum,
-    ing_pwr_count,
-    ing_err,
-    ing_cnt
+    input clk,
+    input rst_n,
+    // UL AXI-S input
+    input ul_in_tvalid,
+    output ul_in_tready,
+    input [NKR_BEAT_W-1:0] ul_in_tdata,
+    input [NKR_UL_IN_USER_W-1:0] ul_in_tuser,
+    input ul_in_tlast,
+    // Configuration and schedule
+    input [NKR_SNAP_W-1:0] cfg_snap,
+    input [NKR_GAIN_W-1:0] cfg_gain_ref,
+    output [NKR_SLOT_W-1:0] ing_sched_slot,
+    output [NKR_SYM_W-1:0] ing_sched_symbol,
+    input [NKR_CLASS_W-1:0] seq_sched_class,
+    output ing_slot_start,
+    output [NKR_SFN_W-1:0] ing_slot_sfn,
+    output [NKR_SLOT_W-1:0] ing_slot_slot,
+    // Pilot beats to che
+    output reg ing_pil_valid,
+    output reg [NKR_BEAT_W-1:0] ing_pil_data,
+    output reg [NKR_BEAT_IDX_W-1:0] ing_pil_beat,
+    output reg ing_pil_last,
+    output reg [NKR_TAG_W-1:0] ing_pil_tag,
+    output reg [NKR_BUNDLE_W-1:0] ing_pil_bundle,
+    output reg ing_pil_bundle_first,
+    output reg ing_pil_bundle_last,
+    output reg [NKR_SNAP_W-1:0] ing_pil_snap,
+    output reg [NKR_FLAG_W-1:0] ing_pil_flags,
+    output reg ing_sym_start,
+    // Data REs to mac
+    output ing_dat_valid,
+    input mac_dat_ready,
+    output [NKR_BEAT_W-1:0] ing_dat_data,
+    output [NKR_BEAT_IDX_W-1:0] ing_dat_beat,
+    output ing_dat_last,
+    output [NKR_TAG_W-1:0] ing_dat_tag,
+    output [NKR_BUNDLE_W-1:0] ing_dat_bundle,
+    output [NKR_GEN_W-1:0] ing_dat_gen,
+    output [NKR_FLAG_W-1:0] ing_dat_flags,
+    output [NKR_SNAP_W-1:0] ing_dat_snap,
+    // Status
+    output reg [NKR_ANTENNAS-1:0] ing_sat_inc,
+    output ing_pwr_valid,
+    output [NKR_GEN_W-1:0] ing_pwr_tag,
+    output [47:0] ing_pwr_sum,
+    output [31:0] ing_pwr_count,
+    output reg [NKR_ERR_W-1:0] ing_err,
+    output reg [NKR_CNT_W-1:0] ing_cnt
 );
 
   `include "nkr_defs.vh"
@@ -59,60 +64,6 @@ module nkr_ing #(
   localparam GAINS_W = NKR_LANES * NKR_GAIN_W;
   localparam SIDE_W = NKR_TAG_W + NKR_BUNDLE_W + NKR_GEN_W + NKR_FLAG_W + NKR_SNAP_W;
   localparam META_STAGES = 4;
-
-  input clk;
-  input rst_n;
-
-  // UL AXI-S input
-  input ul_in_tvalid;
-  output ul_in_tready;
-  input [NKR_BEAT_W-1:0] ul_in_tdata;
-  input [NKR_UL_IN_USER_W-1:0] ul_in_tuser;
-  input ul_in_tlast;
-
-  // Configuration and schedule
-  input [NKR_SNAP_W-1:0] cfg_snap;
-  input [NKR_GAIN_W-1:0] cfg_gain_ref;
-  output [NKR_SLOT_W-1:0] ing_sched_slot;
-  output [NKR_SYM_W-1:0] ing_sched_symbol;
-  input [NKR_CLASS_W-1:0] seq_sched_class;
-  output ing_slot_start;
-  output [NKR_SFN_W-1:0] ing_slot_sfn;
-  output [NKR_SLOT_W-1:0] ing_slot_slot;
-
-  // Pilot beats to che
-  output reg ing_pil_valid;
-  output reg [NKR_BEAT_W-1:0] ing_pil_data;
-  output reg [NKR_BEAT_IDX_W-1:0] ing_pil_beat;
-  output reg ing_pil_last;
-  output reg [NKR_TAG_W-1:0] ing_pil_tag;
-  output reg [NKR_BUNDLE_W-1:0] ing_pil_bundle;
-  output reg ing_pil_bundle_first;
-  output reg ing_pil_bundle_last;
-  output reg [NKR_SNAP_W-1:0] ing_pil_snap;
-  output reg [NKR_FLAG_W-1:0] ing_pil_flags;
-  output reg ing_sym_start;
-
-  // Data REs to mac
-  output ing_dat_valid;
-  input mac_dat_ready;
-  output [NKR_BEAT_W-1:0] ing_dat_data;
-  output [NKR_BEAT_IDX_W-1:0] ing_dat_beat;
-  output ing_dat_last;
-  output [NKR_TAG_W-1:0] ing_dat_tag;
-  output [NKR_BUNDLE_W-1:0] ing_dat_bundle;
-  output [NKR_GEN_W-1:0] ing_dat_gen;
-  output [NKR_FLAG_W-1:0] ing_dat_flags;
-  output [NKR_SNAP_W-1:0] ing_dat_snap;
-
-  // Status
-  output reg [NKR_ANTENNAS-1:0] ing_sat_inc;
-  output ing_pwr_valid;
-  output [NKR_GEN_W-1:0] ing_pwr_tag;
-  output [47:0] ing_pwr_sum;
-  output [31:0] ing_pwr_count;
-  output reg [NKR_ERR_W-1:0] ing_err;
-  output reg [NKR_CNT_W-1:0] ing_cnt;
 
   // ==========================================================================
   // Framing, s1 and s2
@@ -324,18 +275,18 @@ module nkr_ing #(
       ing_err       <= {NKR_ERR_W{1'b0}};
       ing_cnt       <= {NKR_CNT_W{1'b0}};
     end else begin
-      ing_pil_valid             <= ing_valid_s6 && ing_pilot_s6;
-      ing_sym_start             <= ing_start_s6;
-      ing_sat_inc               <= ing_valid_s6 ? ing_sat_beat_s6 : {NKR_ANTENNAS{1'b0}};
-      ing_err                   <= {NKR_ERR_W{1'b0}};
-      ing_err[NKR_ERR_FRAMING]  <= ing_framing_now;
-      ing_err[NKR_ERR_IN_SAT]   <= ing_re_end_s6 && ing_re_sat_s6;
-      ing_err[NKR_ERR_FIFO_OVF] <= fif_drop_s8;
+      ing_pil_valid               <= ing_valid_s6 && ing_pilot_s6;
+      ing_sym_start               <= ing_start_s6;
+      ing_sat_inc                 <= ing_valid_s6 ? ing_sat_beat_s6 : {NKR_ANTENNAS{1'b0}};
+      ing_err                     <= {NKR_ERR_W{1'b0}};
+      ing_err[NKR_ERR_FRAMING]    <= ing_framing_now;
+      ing_err[NKR_ERR_IN_SAT]     <= ing_re_end_s6 && ing_re_sat_s6;
+      ing_err[NKR_ERR_FIFO_OVF]   <= fif_drop_s8;
       ing_err[NKR_ERR_NO_WEIGHTS] <= ing_re_end_s6 && ing_flags_s6[NKR_FL_NO_WEIGHTS];
-      ing_cnt                   <= {NKR_CNT_W{1'b0}};
-      ing_cnt[NKR_CNT_UL_RE_IN] <= ing_re_end_s6;
-      ing_cnt[NKR_CNT_FRAMING]  <= ing_framing_now || ing_framing_owed_q;
-      ing_cnt[NKR_CNT_FIFO_OVF] <= fif_drop_s8;
+      ing_cnt                     <= {NKR_CNT_W{1'b0}};
+      ing_cnt[NKR_CNT_UL_RE_IN]   <= ing_re_end_s6;
+      ing_cnt[NKR_CNT_FRAMING]    <= ing_framing_now || ing_framing_owed_q;
+      ing_cnt[NKR_CNT_FIFO_OVF]   <= fif_drop_s8;
     end
   end
 

@@ -7,12 +7,12 @@ module nkr_ing_align #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    cfg_gain_ref,
-    aln_data_s2,
-    aln_gain_s2,
-    aln_data_s6,
-    aln_sat_s6
+    input clk,
+    input [NKR_GAIN_W-1:0] cfg_gain_ref,
+    input [NKR_BEAT_W-1:0] aln_data_s2,
+    input [NKR_LANES*NKR_GAIN_W-1:0] aln_gain_s2,
+    output [NKR_BEAT_W-1:0] aln_data_s6,
+    output [NKR_LANES-1:0] aln_sat_s6
 );
 
   `include "nkr_defs.vh"
@@ -27,13 +27,6 @@ module nkr_ing_align #(
   localparam signed [NKR_SAMPLE_W-1:0] SAMPLE_MIN = -NKR_SAMPLE_MAX;
   localparam signed [NKR_SAMPLE_W-1:0] SAMPLE_LOW = {1'b1, {(NKR_SAMPLE_W - 1) {1'b0}}};
   localparam signed [NKR_SAMPLE_W:0] ROUND_ONE = 1;
-
-  input clk;
-  input [NKR_GAIN_W-1:0] cfg_gain_ref;
-  input [NKR_BEAT_W-1:0] aln_data_s2;
-  input [NKR_LANES*NKR_GAIN_W-1:0] aln_gain_s2;
-  output [NKR_BEAT_W-1:0] aln_data_s6;
-  output [NKR_LANES-1:0] aln_sat_s6;
 
   // s3: beat held while the configuration of its slot settles
   reg [          NKR_BEAT_W-1:0] aln_data_s3;

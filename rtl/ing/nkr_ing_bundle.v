@@ -7,14 +7,14 @@ module nkr_ing_bundle #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    cfg_snap,
-    bnd_sc_s2,
-    bnd_snap_s6,
-    bnd_index_s6,
-    bnd_first_s6,
-    bnd_last_s6,
-    bnd_range_s6
+    input clk,
+    input [NKR_SNAP_W-1:0] cfg_snap,
+    input [NKR_SC_W-1:0] bnd_sc_s2,
+    output reg [NKR_SNAP_W-1:0] bnd_snap_s6,
+    output reg [NKR_BUNDLE_W-1:0] bnd_index_s6,
+    output reg bnd_first_s6,
+    output reg bnd_last_s6,
+    output reg bnd_range_s6
 );
 
   `include "nkr_defs.vh"
@@ -27,15 +27,6 @@ module nkr_ing_bundle #(
   localparam REL_W = NKR_PRB_W + 1;
   localparam [NKR_SC_W-1:0] SC_LAST_IN_PRB = NKR_SC_PER_PRB - 1;
   localparam [NKR_PRB_W-1:0] PRB_ONE = 1;
-
-  input clk;
-  input [NKR_SNAP_W-1:0] cfg_snap;
-  input [NKR_SC_W-1:0] bnd_sc_s2;
-  output reg [NKR_SNAP_W-1:0] bnd_snap_s6;
-  output reg [NKR_BUNDLE_W-1:0] bnd_index_s6;
-  output reg bnd_first_s6;
-  output reg bnd_last_s6;
-  output reg bnd_range_s6;
 
   // --------------------------------------------------------------------------
   // s3: PRB of the subcarrier

@@ -8,24 +8,24 @@ module nkr_ing_fifo #(
     parameter NKR_PRBS     = 273,
     parameter FIFO_RES     = 32
 ) (
-    clk,
-    rst_n,
-    fif_valid_s7,
-    fif_data_s7,
-    fif_first_s7,
-    fif_last_s7,
-    fif_side_s7,
-    fif_drop_s8,
-    ing_dat_valid,
-    mac_dat_ready,
-    ing_dat_data,
-    ing_dat_beat,
-    ing_dat_last,
-    ing_dat_tag,
-    ing_dat_bundle,
-    ing_dat_gen,
-    ing_dat_flags,
-    ing_dat_snap
+    input clk,
+    input rst_n,
+    input fif_valid_s7,
+    input [NKR_BEAT_W-1:0] fif_data_s7,
+    input fif_first_s7,
+    input fif_last_s7,
+    input [SIDE_W-1:0] fif_side_s7,
+    output reg fif_drop_s8,
+    output ing_dat_valid,
+    input mac_dat_ready,
+    output [NKR_BEAT_W-1:0] ing_dat_data,
+    output [NKR_BEAT_IDX_W-1:0] ing_dat_beat,
+    output ing_dat_last,
+    output [NKR_TAG_W-1:0] ing_dat_tag,
+    output [NKR_BUNDLE_W-1:0] ing_dat_bundle,
+    output [NKR_GEN_W-1:0] ing_dat_gen,
+    output [NKR_FLAG_W-1:0] ing_dat_flags,
+    output [NKR_SNAP_W-1:0] ing_dat_snap
 );
 
   `include "nkr_defs.vh"
@@ -41,25 +41,6 @@ module nkr_ing_fifo #(
   localparam [NKR_BEAT_IDX_W-1:0] BEAT_ONE = 1;
   localparam integer BEATS_M1 = NKR_BEATS - 1;
   localparam [NKR_BEAT_IDX_W-1:0] BEAT_LAST = BEATS_M1[NKR_BEAT_IDX_W-1:0];
-
-  input clk;
-  input rst_n;
-  input fif_valid_s7;
-  input [NKR_BEAT_W-1:0] fif_data_s7;
-  input fif_first_s7;
-  input fif_last_s7;
-  input [SIDE_W-1:0] fif_side_s7;
-  output reg fif_drop_s8;
-  output ing_dat_valid;
-  input mac_dat_ready;
-  output [NKR_BEAT_W-1:0] ing_dat_data;
-  output [NKR_BEAT_IDX_W-1:0] ing_dat_beat;
-  output ing_dat_last;
-  output [NKR_TAG_W-1:0] ing_dat_tag;
-  output [NKR_BUNDLE_W-1:0] ing_dat_bundle;
-  output [NKR_GEN_W-1:0] ing_dat_gen;
-  output [NKR_FLAG_W-1:0] ing_dat_flags;
-  output [NKR_SNAP_W-1:0] ing_dat_snap;
 
   // --------------------------------------------------------------------------
   // Admission

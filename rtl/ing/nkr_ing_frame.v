@@ -7,32 +7,35 @@ module nkr_ing_frame #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    ul_in_tvalid,
-    ul_in_tready,
-    ul_in_tdata,
-    ul_in_tuser,
-    ul_in_tlast,
-    ing_sched_slot,
-    ing_sched_symbol,
-    seq_sched_class,
-    ing_slot_start,
-    ing_slot_sfn,
-    ing_slot_slot,
-    frm_valid_s2,
-    frm_data_s2,
-    frm_gain_s2,
-    frm_tag_s2,
-    frm_beat_s2,
-    frm_first_s2,
-    frm_last_s2,
-    frm_bad_s2,
-    frm_sym_start_s2,
-    frm_class_s2,
-    frm_gen_s2,
-    frm_no_weights_s2,
-    frm_lost_s2
+    input clk,
+    input rst_n,
+    input ul_in_tvalid,
+    output ul_in_tready,
+    input [NKR_BEAT_W-1:0] ul_in_tdata,
+    // TUSER bit 31 is reserved
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [NKR_UL_IN_USER_W-1:0] ul_in_tuser,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input ul_in_tlast,
+    output [NKR_SLOT_W-1:0] ing_sched_slot,
+    output [NKR_SYM_W-1:0] ing_sched_symbol,
+    input [NKR_CLASS_W-1:0] seq_sched_class,
+    output reg ing_slot_start,
+    output reg [NKR_SFN_W-1:0] ing_slot_sfn,
+    output reg [NKR_SLOT_W-1:0] ing_slot_slot,
+    output reg frm_valid_s2,
+    output reg [NKR_BEAT_W-1:0] frm_data_s2,
+    output reg [GAINS_W-1:0] frm_gain_s2,
+    output reg [NKR_TAG_W-1:0] frm_tag_s2,
+    output reg [NKR_BEAT_IDX_W-1:0] frm_beat_s2,
+    output reg frm_first_s2,
+    output reg frm_last_s2,
+    output reg frm_bad_s2,
+    output reg frm_sym_start_s2,
+    output reg [NKR_CLASS_W-1:0] frm_class_s2,
+    output reg [NKR_GEN_W-1:0] frm_gen_s2,
+    output reg frm_no_weights_s2,
+    output reg frm_lost_s2
 );
 
   `include "nkr_defs.vh"
@@ -43,40 +46,6 @@ module nkr_ing_frame #(
   localparam [NKR_BEAT_IDX_W-1:0] BEAT_ONE = 1;
   localparam integer BEATS_M1 = NKR_BEATS - 1;
   localparam [NKR_BEAT_IDX_W-1:0] BEAT_LAST = BEATS_M1[NKR_BEAT_IDX_W-1:0];
-
-  input clk;
-  input rst_n;
-
-  input ul_in_tvalid;
-  output ul_in_tready;
-  input [NKR_BEAT_W-1:0] ul_in_tdata;
-  // TUSER bit 31 is reserved
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [NKR_UL_IN_USER_W-1:0] ul_in_tuser;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input ul_in_tlast;
-
-  output [NKR_SLOT_W-1:0] ing_sched_slot;
-  output [NKR_SYM_W-1:0] ing_sched_symbol;
-  input [NKR_CLASS_W-1:0] seq_sched_class;
-
-  output reg ing_slot_start;
-  output reg [NKR_SFN_W-1:0] ing_slot_sfn;
-  output reg [NKR_SLOT_W-1:0] ing_slot_slot;
-
-  output reg frm_valid_s2;
-  output reg [NKR_BEAT_W-1:0] frm_data_s2;
-  output reg [GAINS_W-1:0] frm_gain_s2;
-  output reg [NKR_TAG_W-1:0] frm_tag_s2;
-  output reg [NKR_BEAT_IDX_W-1:0] frm_beat_s2;
-  output reg frm_first_s2;
-  output reg frm_last_s2;
-  output reg frm_bad_s2;
-  output reg frm_sym_start_s2;
-  output reg [NKR_CLASS_W-1:0] frm_class_s2;
-  output reg [NKR_GEN_W-1:0] frm_gen_s2;
-  output reg frm_no_weights_s2;
-  output reg frm_lost_s2;
 
   // ==========================================================================
   // Input register

@@ -7,16 +7,16 @@ module nkr_ing_power #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    pwr_valid_s6,
-    pwr_sym_start_s6,
-    pwr_sym_s6,
-    pwr_data_s6,
-    ing_pwr_valid,
-    ing_pwr_tag,
-    ing_pwr_sum,
-    ing_pwr_count
+    input clk,
+    input rst_n,
+    input pwr_valid_s6,
+    input pwr_sym_start_s6,
+    input [NKR_GEN_W-1:0] pwr_sym_s6,
+    input [NKR_BEAT_W-1:0] pwr_data_s6,
+    output reg ing_pwr_valid,
+    output reg [NKR_GEN_W-1:0] ing_pwr_tag,
+    output reg [PWR_W-1:0] ing_pwr_sum,
+    output reg [COUNT_W-1:0] ing_pwr_count
 );
 
   `include "nkr_defs.vh"
@@ -30,17 +30,6 @@ module nkr_ing_power #(
   localparam COUNT_W = 32;
   localparam [COUNT_W-1:0] SAMPLES_PER_BEAT = NKR_LANES;
   localparam [PWR_W-1:0] PWR_MAX = {PWR_W{1'b1}};
-
-  input clk;
-  input rst_n;
-  input pwr_valid_s6;
-  input pwr_sym_start_s6;
-  input [NKR_GEN_W-1:0] pwr_sym_s6;
-  input [NKR_BEAT_W-1:0] pwr_data_s6;
-  output reg ing_pwr_valid;
-  output reg [NKR_GEN_W-1:0] ing_pwr_tag;
-  output reg [PWR_W-1:0] ing_pwr_sum;
-  output reg [COUNT_W-1:0] ing_pwr_count;
 
   // --------------------------------------------------------------------------
   // Control pipeline, s7 to s12

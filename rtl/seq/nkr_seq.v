@@ -7,131 +7,70 @@ module nkr_seq #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    pclk,
-    presetn,
-    psel,
-    penable,
-    pwrite,
-    paddr,
-    pwdata,
-    prdata,
-    pready,
-    pslverr,
-    irq,
-    cfg_snap,
-    cfg_gain_ref,
-    cfg_noise_floor,
-    cfg_zf_thresh,
-    cfg_mmse_thresh,
-    cfg_bundle_timeout,
-    cfg_child_timeout,
-    cfg_merge_timeout,
-    cfg_root,
-    cfg_parent_en,
-    cfg_child_en,
-    cfg_ul_en,
-    cfg_dl_en,
-    ing_slot_start,
-    ing_slot_sfn,
-    ing_slot_slot,
-    ing_sched_slot,
-    ing_sched_symbol,
-    seq_sched_class,
-    top_err,
-    top_cnt,
-    ing_sat_inc,
-    ing_pwr_valid,
-    ing_pwr_tag,
-    ing_pwr_sum,
-    ing_pwr_count,
-    lnk_link_up,
-    seq_pil_req,
-    seq_pil_we,
-    seq_pil_addr,
-    seq_pil_wdata,
-    che_pil_ack,
-    che_pil_rdata,
-    seq_cal_req,
-    seq_cal_we,
-    seq_cal_addr,
-    seq_cal_wdata,
-    dl_cal_ack,
-    dl_cal_err,
-    dl_cal_rdata
+    input clk,
+    input rst_n,
+    // APB3, pclk domain
+    input pclk,
+    input presetn,
+    input psel,
+    input penable,
+    input pwrite,
+    input [15:0] paddr,
+    input [31:0] pwdata,
+    output [31:0] prdata,
+    output pready,
+    output pslverr,
+    // Interrupt, level, clk domain
+    output irq,
+    // Active configuration
+    output [NKR_SNAP_W-1:0] cfg_snap,
+    output [3:0] cfg_gain_ref,
+    output [15:0] cfg_noise_floor,
+    output [15:0] cfg_zf_thresh,
+    output [15:0] cfg_mmse_thresh,
+    output [15:0] cfg_bundle_timeout,
+    output [15:0] cfg_child_timeout,
+    output [15:0] cfg_merge_timeout,
+    output cfg_root,
+    output cfg_parent_en,
+    output [1:0] cfg_child_en,
+    output cfg_ul_en,
+    output cfg_dl_en,
+    // Slot boundary and schedule lookup
+    input ing_slot_start,
+    input [NKR_SFN_W-1:0] ing_slot_sfn,
+    input [NKR_SLOT_W-1:0] ing_slot_slot,
+    input [NKR_SLOT_W-1:0] ing_sched_slot,
+    input [NKR_SYM_W-1:0] ing_sched_symbol,
+    output [NKR_CLASS_W-1:0] seq_sched_class,
+    // Events and status
+    input [NKR_ERR_W-1:0] top_err,
+    input [NKR_CNT_W-1:0] top_cnt,
+    input [NKR_ANTENNAS-1:0] ing_sat_inc,
+    input ing_pwr_valid,
+    input [18:0] ing_pwr_tag,
+    input [47:0] ing_pwr_sum,
+    input [31:0] ing_pwr_count,
+    input [3:0] lnk_link_up,
+    // Pilot table in che
+    output seq_pil_req,
+    output seq_pil_we,
+    output [11:0] seq_pil_addr,
+    output [31:0] seq_pil_wdata,
+    input che_pil_ack,
+    input [31:0] che_pil_rdata,
+    // Calibration table in dl
+    output seq_cal_req,
+    output seq_cal_we,
+    output [NKR_ANT_W-1:0] seq_cal_addr,
+    output [31:0] seq_cal_wdata,
+    input dl_cal_ack,
+    input dl_cal_err,
+    input [31:0] dl_cal_rdata
 );
 
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
-
-  input clk;
-  input rst_n;
-
-  // APB3, pclk domain
-  input pclk;
-  input presetn;
-  input psel;
-  input penable;
-  input pwrite;
-  input [15:0] paddr;
-  input [31:0] pwdata;
-  output [31:0] prdata;
-  output pready;
-  output pslverr;
-
-  // Interrupt, level, clk domain
-  output irq;
-
-  // Active configuration
-  output [NKR_SNAP_W-1:0] cfg_snap;
-  output [3:0] cfg_gain_ref;
-  output [15:0] cfg_noise_floor;
-  output [15:0] cfg_zf_thresh;
-  output [15:0] cfg_mmse_thresh;
-  output [15:0] cfg_bundle_timeout;
-  output [15:0] cfg_child_timeout;
-  output [15:0] cfg_merge_timeout;
-  output cfg_root;
-  output cfg_parent_en;
-  output [1:0] cfg_child_en;
-  output cfg_ul_en;
-  output cfg_dl_en;
-
-  // Slot boundary and schedule lookup
-  input ing_slot_start;
-  input [NKR_SFN_W-1:0] ing_slot_sfn;
-  input [NKR_SLOT_W-1:0] ing_slot_slot;
-  input [NKR_SLOT_W-1:0] ing_sched_slot;
-  input [NKR_SYM_W-1:0] ing_sched_symbol;
-  output [NKR_CLASS_W-1:0] seq_sched_class;
-
-  // Events and status
-  input [NKR_ERR_W-1:0] top_err;
-  input [NKR_CNT_W-1:0] top_cnt;
-  input [NKR_ANTENNAS-1:0] ing_sat_inc;
-  input ing_pwr_valid;
-  input [18:0] ing_pwr_tag;
-  input [47:0] ing_pwr_sum;
-  input [31:0] ing_pwr_count;
-  input [3:0] lnk_link_up;
-
-  // Pilot table in che
-  output seq_pil_req;
-  output seq_pil_we;
-  output [11:0] seq_pil_addr;
-  output [31:0] seq_pil_wdata;
-  input che_pil_ack;
-  input [31:0] che_pil_rdata;
-
-  // Calibration table in dl
-  output seq_cal_req;
-  output seq_cal_we;
-  output [NKR_ANT_W-1:0] seq_cal_addr;
-  output [31:0] seq_cal_wdata;
-  input dl_cal_ack;
-  input dl_cal_err;
-  input [31:0] dl_cal_rdata;
 
   // --------------------------------------------------------------------------
   // Bridge
@@ -223,6 +162,7 @@ module nkr_seq #(
   // --------------------------------------------------------------------------
   wire seq_commit_ok;
   wire seq_commit_bad;
+  wire seq_commit_late;
   wire seq_commit_armed;
 
   nkr_seq_cfg #(
@@ -245,6 +185,7 @@ module nkr_seq #(
       .seq_sched_class   (seq_sched_class),
       .seq_commit_ok     (seq_commit_ok),
       .seq_commit_bad    (seq_commit_bad),
+      .seq_commit_late   (seq_commit_late),
       .seq_commit_armed  (seq_commit_armed),
       .cfg_snap          (cfg_snap),
       .cfg_gain_ref      (cfg_gain_ref),
@@ -282,6 +223,7 @@ module nkr_seq #(
       .ing_sat_inc     (ing_sat_inc),
       .seq_commit_ok   (seq_commit_ok),
       .seq_commit_bad  (seq_commit_bad),
+      .seq_commit_late (seq_commit_late),
       .seq_commit_armed(seq_commit_armed),
       .ing_pwr_valid   (ing_pwr_valid),
       .ing_pwr_tag     (ing_pwr_tag),

@@ -7,53 +7,31 @@ module nkr_seq_apb #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    pclk,
-    presetn,
-    rst_n,
-    psel,
-    penable,
-    pwrite,
-    paddr,
-    pwdata,
-    prdata,
-    pready,
-    pslverr,
-    seq_req_p,
-    seq_req_write_p,
-    seq_req_addr_p,
-    seq_req_wdata_p,
-    seq_ack_c,
-    seq_busy_c,
-    seq_resp_rdata_c,
-    seq_resp_err_c
+    input pclk,
+    input presetn,
+    input rst_n,
+    input psel,
+    input penable,
+    input pwrite,
+    input [15:0] paddr,
+    input [31:0] pwdata,
+    output [31:0] prdata,
+    output pready,
+    output pslverr,
+    // Request, held stable while seq_req_p is high
+    output seq_req_p,
+    output seq_req_write_p,
+    output [15:0] seq_req_addr_p,
+    output [31:0] seq_req_wdata_p,
+    // Response, stable while seq_ack_c is high
+    input seq_ack_c,
+    input seq_busy_c,
+    input [31:0] seq_resp_rdata_c,
+    input seq_resp_err_c
 );
 
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
-
-  input pclk;
-  input presetn;
-  input rst_n;
-  input psel;
-  input penable;
-  input pwrite;
-  input [15:0] paddr;
-  input [31:0] pwdata;
-  output [31:0] prdata;
-  output pready;
-  output pslverr;
-
-  // Request, held stable while seq_req_p is high
-  output seq_req_p;
-  output seq_req_write_p;
-  output [15:0] seq_req_addr_p;
-  output [31:0] seq_req_wdata_p;
-
-  // Response, stable while seq_ack_c is high
-  input seq_ack_c;
-  input seq_busy_c;
-  input [31:0] seq_resp_rdata_c;
-  input seq_resp_err_c;
 
   // --------------------------------------------------------------------------
   // States

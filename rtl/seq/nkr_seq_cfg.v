@@ -7,79 +7,45 @@ module nkr_seq_cfg #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    seq_bus_wr,
-    seq_bus_addr,
-    seq_bus_wdata,
-    seq_cfg_rdata,
-    seq_cfg_hit,
-    ing_slot_start,
-    ing_slot_sfn,
-    ing_slot_slot,
-    ing_sched_slot,
-    ing_sched_symbol,
-    seq_sched_class,
-    seq_commit_ok,
-    seq_commit_bad,
-    seq_commit_armed,
-    cfg_snap,
-    cfg_gain_ref,
-    cfg_noise_floor,
-    cfg_zf_thresh,
-    cfg_mmse_thresh,
-    cfg_bundle_timeout,
-    cfg_child_timeout,
-    cfg_merge_timeout,
-    cfg_root,
-    cfg_parent_en,
-    cfg_child_en,
-    cfg_ul_en,
-    cfg_dl_en
+    input clk,
+    input rst_n,
+    // Register bus
+    input seq_bus_wr,
+    input [15:0] seq_bus_addr,
+    input [31:0] seq_bus_wdata,
+    output [31:0] seq_cfg_rdata,
+    output seq_cfg_hit,
+    // Slot boundary from ing
+    input ing_slot_start,
+    input [NKR_SFN_W-1:0] ing_slot_sfn,
+    input [NKR_SLOT_W-1:0] ing_slot_slot,
+    // Schedule lookup for ing
+    input [NKR_SLOT_W-1:0] ing_sched_slot,
+    input [NKR_SYM_W-1:0] ing_sched_symbol,
+    output [NKR_CLASS_W-1:0] seq_sched_class,
+    // Commit events and state
+    output seq_commit_ok,
+    output seq_commit_bad,
+    output seq_commit_late,
+    output seq_commit_armed,
+    // Active configuration
+    output [NKR_SNAP_W-1:0] cfg_snap,
+    output [3:0] cfg_gain_ref,
+    output [15:0] cfg_noise_floor,
+    output [15:0] cfg_zf_thresh,
+    output [15:0] cfg_mmse_thresh,
+    output [15:0] cfg_bundle_timeout,
+    output [15:0] cfg_child_timeout,
+    output [15:0] cfg_merge_timeout,
+    output cfg_root,
+    output cfg_parent_en,
+    output [1:0] cfg_child_en,
+    output cfg_ul_en,
+    output cfg_dl_en
 );
 
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
-
-  input clk;
-  input rst_n;
-
-  // Register bus
-  input seq_bus_wr;
-  input [15:0] seq_bus_addr;
-  input [31:0] seq_bus_wdata;
-  output [31:0] seq_cfg_rdata;
-  output seq_cfg_hit;
-
-  // Slot boundary from ing
-  input ing_slot_start;
-  input [NKR_SFN_W-1:0] ing_slot_sfn;
-  input [NKR_SLOT_W-1:0] ing_slot_slot;
-
-  // Schedule lookup for ing
-  input [NKR_SLOT_W-1:0] ing_sched_slot;
-  input [NKR_SYM_W-1:0] ing_sched_symbol;
-  output [NKR_CLASS_W-1:0] seq_sched_class;
-
-  // Commit events and state
-  output seq_commit_ok;
-  output seq_commit_bad;
-  output seq_commit_armed;
-
-  // Active configuration
-  output [NKR_SNAP_W-1:0] cfg_snap;
-  output [3:0] cfg_gain_ref;
-  output [15:0] cfg_noise_floor;
-  output [15:0] cfg_zf_thresh;
-  output [15:0] cfg_mmse_thresh;
-  output [15:0] cfg_bundle_timeout;
-  output [15:0] cfg_child_timeout;
-  output [15:0] cfg_merge_timeout;
-  output cfg_root;
-  output cfg_parent_en;
-  output [1:0] cfg_child_en;
-  output cfg_ul_en;
-  output cfg_dl_en;
 
   // --------------------------------------------------------------------------
   // Configuration set, one image a register from CFG_LAYERS to CFG_MTO
@@ -250,7 +216,7 @@ module nkr_seq_cfg #(
   wire seq_k_ok = shadow_k != 5'd0 && shadow_k <= K_MAX && {1'b0, shadow_k} <= seq_group_room;
   wire seq_l_ok = shadow_l == 3'd2 || shadow_l == 3'd4;
   wire seq_p_ok = shadow_p == 3'd1 || shadow_p == 3'd2 || shadow_p == 3'd4;
-  wire seq_f_ok = shadow_f >= 3'd2 && shadow_f <= 3'd6;
+  wire seq_f_ok = shadow_f >= 3'd1 && shadow_f <= 3'd6;
   wire seq_range_ok = shadow_count != 9'd0 && seq_prb_end <= PRB_LIMIT;
   wire seq_bundle_ok = seq_bundles <= BUNDLE_LIMIT;
 
@@ -265,9 +231,37 @@ module nkr_seq_cfg #(
   reg seq_armed_q;
   reg seq_commit_ok_q;
   reg seq_commit_bad_q;
+  reg seq_commit_late_q;
 
   assign seq_commit_take = ing_slot_start && seq_armed_q && ing_slot_sfn == seq_target_sfn_q &&
       ing_slot_slot == seq_target_slot_q;
+
+  // Slot in progress, including one that starts in this cycle
+  reg seq_cur_valid_q;
+  reg [NKR_SFN_W-1:0] seq_cur_sfn_q;
+  reg [NKR_SLOT_W-1:0] seq_cur_slot_q;
+
+  wire seq_cur_valid = ing_slot_start || seq_cur_valid_q;
+  wire [NKR_SFN_W-1:0] seq_cur_sfn = ing_slot_start ? ing_slot_sfn : seq_cur_sfn_q;
+  wire [NKR_SLOT_W-1:0] seq_cur_slot = ing_slot_start ? ing_slot_slot : seq_cur_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_cur_valid_q <= 1'b0;
+      seq_cur_sfn_q   <= {NKR_SFN_W{1'b0}};
+      seq_cur_slot_q  <= {NKR_SLOT_W{1'b0}};
+    end else if (ing_slot_start) begin
+      seq_cur_valid_q <= 1'b1;
+      seq_cur_sfn_q   <= ing_slot_sfn;
+      seq_cur_slot_q  <= ing_slot_slot;
+    end
+  end
+
+  // An armed write that names the slot in progress is refused, because that
+  // slot has already started with the old set.
+  wire seq_commit_write = seq_bus_wr && seq_hit_commit;
+  wire seq_commit_late_now = seq_commit_write && seq_bus_wdata[NKR_COMMIT_ARM] && seq_cur_valid &&
+      seq_bus_wdata[9:0] == seq_cur_sfn && seq_bus_wdata[14:10] == seq_cur_slot;
 
   // A COMMIT write in the commit cycle wins and arms the next commit.
   always @(posedge clk or negedge rst_n) begin
@@ -277,13 +271,15 @@ module nkr_seq_cfg #(
       seq_armed_q       <= 1'b0;
       seq_commit_ok_q   <= 1'b0;
       seq_commit_bad_q  <= 1'b0;
+      seq_commit_late_q <= 1'b0;
     end else begin
-      seq_commit_ok_q  <= seq_commit_take && seq_commit_legal;
-      seq_commit_bad_q <= seq_commit_take && !seq_commit_legal;
-      if (seq_bus_wr && seq_hit_commit) begin
+      seq_commit_ok_q   <= seq_commit_take && seq_commit_legal;
+      seq_commit_bad_q  <= seq_commit_take && !seq_commit_legal;
+      seq_commit_late_q <= seq_commit_late_now;
+      if (seq_commit_write) begin
         seq_target_sfn_q  <= seq_bus_wdata[9:0];
         seq_target_slot_q <= seq_bus_wdata[14:10];
-        seq_armed_q       <= seq_bus_wdata[NKR_COMMIT_ARM];
+        seq_armed_q       <= seq_bus_wdata[NKR_COMMIT_ARM] && !seq_commit_late_now;
       end else if (seq_commit_take) begin
         seq_armed_q <= 1'b0;
       end
@@ -409,6 +405,7 @@ module nkr_seq_cfg #(
 
   assign seq_commit_ok = seq_commit_ok_q;
   assign seq_commit_bad = seq_commit_bad_q;
+  assign seq_commit_late = seq_commit_late_q;
   assign seq_commit_armed = seq_armed_q;
 
 endmodule

@@ -7,83 +7,46 @@ module nkr_seq_host #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    seq_req_p,
-    seq_req_write_p,
-    seq_req_addr_p,
-    seq_req_wdata_p,
-    seq_ack_c,
-    seq_busy_c,
-    seq_resp_rdata_c,
-    seq_resp_err_c,
-    seq_bus_rd,
-    seq_bus_wr,
-    seq_bus_addr,
-    seq_bus_wdata,
-    seq_cfg_rdata,
-    seq_cfg_hit,
-    seq_stat_rdata,
-    seq_stat_hit,
-    seq_pil_req,
-    seq_pil_we,
-    seq_pil_addr,
-    seq_pil_wdata,
-    che_pil_ack,
-    che_pil_rdata,
-    seq_cal_req,
-    seq_cal_we,
-    seq_cal_addr,
-    seq_cal_wdata,
-    dl_cal_ack,
-    dl_cal_err,
-    dl_cal_rdata
+    input clk,
+    input rst_n,
+    // Request from the pclk half, stable while seq_req_p is high
+    input seq_req_p,
+    input seq_req_write_p,
+    input [15:0] seq_req_addr_p,
+    input [31:0] seq_req_wdata_p,
+    // Response to the pclk half
+    output seq_ack_c,
+    output seq_busy_c,
+    output [31:0] seq_resp_rdata_c,
+    output seq_resp_err_c,
+    // Register bus
+    output seq_bus_rd,
+    output seq_bus_wr,
+    output [15:0] seq_bus_addr,
+    output [31:0] seq_bus_wdata,
+    input [31:0] seq_cfg_rdata,
+    input seq_cfg_hit,
+    input [31:0] seq_stat_rdata,
+    input seq_stat_hit,
+    // Pilot table in che
+    output seq_pil_req,
+    output seq_pil_we,
+    output [11:0] seq_pil_addr,
+    output [31:0] seq_pil_wdata,
+    input che_pil_ack,
+    input [31:0] che_pil_rdata,
+    // Calibration table in dl
+    output seq_cal_req,
+    output seq_cal_we,
+    output [NKR_ANT_W-1:0] seq_cal_addr,
+    output [31:0] seq_cal_wdata,
+    input dl_cal_ack,
+    input dl_cal_err,
+    input [31:0] dl_cal_rdata
 );
 
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
-
-  input clk;
-  input rst_n;
-
-  // Request from the pclk half, stable while seq_req_p is high
-  input seq_req_p;
-  input seq_req_write_p;
-  input [15:0] seq_req_addr_p;
-  input [31:0] seq_req_wdata_p;
-
-  // Response to the pclk half
-  output seq_ack_c;
-  output seq_busy_c;
-  output [31:0] seq_resp_rdata_c;
-  output seq_resp_err_c;
-
-  // Register bus
-  output seq_bus_rd;
-  output seq_bus_wr;
-  output [15:0] seq_bus_addr;
-  output [31:0] seq_bus_wdata;
-  input [31:0] seq_cfg_rdata;
-  input seq_cfg_hit;
-  input [31:0] seq_stat_rdata;
-  input seq_stat_hit;
-
-  // Pilot table in che
-  output seq_pil_req;
-  output seq_pil_we;
-  output [11:0] seq_pil_addr;
-  output [31:0] seq_pil_wdata;
-  input che_pil_ack;
-  input [31:0] che_pil_rdata;
-
-  // Calibration table in dl
-  output seq_cal_req;
-  output seq_cal_we;
-  output [NKR_ANT_W-1:0] seq_cal_addr;
-  output [31:0] seq_cal_wdata;
-  input dl_cal_ack;
-  input dl_cal_err;
-  input [31:0] dl_cal_rdata;
 
   // --------------------------------------------------------------------------
   // States

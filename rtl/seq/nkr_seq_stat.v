@@ -7,66 +7,40 @@ module nkr_seq_stat #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    seq_bus_rd,
-    seq_bus_wr,
-    seq_bus_addr,
-    seq_bus_wdata,
-    seq_stat_rdata,
-    seq_stat_hit,
-    top_err,
-    top_cnt,
-    ing_sat_inc,
-    seq_commit_ok,
-    seq_commit_bad,
-    seq_commit_armed,
-    ing_pwr_valid,
-    ing_pwr_tag,
-    ing_pwr_sum,
-    ing_pwr_count,
-    lnk_link_up,
-    irq
+    input clk,
+    input rst_n,
+    // Register bus
+    input seq_bus_rd,
+    input seq_bus_wr,
+    input [15:0] seq_bus_addr,
+    input [31:0] seq_bus_wdata,
+    output [31:0] seq_stat_rdata,
+    output seq_stat_hit,
+    // Events
+    input [NKR_ERR_W-1:0] top_err,
+    input [NKR_CNT_W-1:0] top_cnt,
+    input [NKR_ANTENNAS-1:0] ing_sat_inc,
+    input seq_commit_ok,
+    input seq_commit_bad,
+    input seq_commit_late,
+    input seq_commit_armed,
+    // Power meter
+    input ing_pwr_valid,
+    input [18:0] ing_pwr_tag,
+    input [47:0] ing_pwr_sum,
+    input [31:0] ing_pwr_count,
+    // Link status, bit 0 up, 1 child 0, 2 child 1, 3 spare
+    input [3:0] lnk_link_up,
+    output irq
 );
 
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
 
-  input clk;
-  input rst_n;
-
-  // Register bus
-  input seq_bus_rd;
-  input seq_bus_wr;
-  input [15:0] seq_bus_addr;
-  input [31:0] seq_bus_wdata;
-  output [31:0] seq_stat_rdata;
-  output seq_stat_hit;
-
-  // Events
-  input [NKR_ERR_W-1:0] top_err;
-  input [NKR_CNT_W-1:0] top_cnt;
-  input [NKR_ANTENNAS-1:0] ing_sat_inc;
-  input seq_commit_ok;
-  input seq_commit_bad;
-  input seq_commit_armed;
-
-  // Power meter
-  input ing_pwr_valid;
-  input [18:0] ing_pwr_tag;
-  input [47:0] ing_pwr_sum;
-  input [31:0] ing_pwr_count;
-
-  // Link status, bit 0 up, 1 child 0, 2 child 1, 3 spare
-  input [3:0] lnk_link_up;
-
-  output irq;
-
   // --------------------------------------------------------------------------
   // Address decode
   // --------------------------------------------------------------------------
-  localparam ERR_USED = NKR_ERR_CFG_MISM + 1;
-  localparam [NKR_ERR_W-1:0] ERR_MASK = (1 << ERR_USED) - 1;
+  localparam [NKR_ERR_W-1:0] ERR_MASK = (1 << NKR_ERR_USED) - 1;
   localparam integer CNT_SPAN = 4 * (NKR_CNT_W - 1);
   localparam integer SAT_SPAN = 4 * (NKR_ANTENNAS - 1);
   localparam [15:0] CNT_LAST = NKR_REG_CNT_BASE + CNT_SPAN[15:0];
@@ -98,7 +72,8 @@ module nkr_seq_stat #(
   reg seq_irq_q;
 
   wire [NKR_ERR_W-1:0] seq_err_own = ({{(NKR_ERR_W - 1) {1'b0}}, seq_commit_ok} << NKR_ERR_COMMIT) |
-      ({{(NKR_ERR_W - 1) {1'b0}}, seq_commit_bad} << NKR_ERR_CFG_ILLEGAL);
+      ({{(NKR_ERR_W - 1) {1'b0}}, seq_commit_bad} << NKR_ERR_CFG_ILLEGAL) |
+      ({{(NKR_ERR_W - 1) {1'b0}}, seq_commit_late} << NKR_ERR_CFG_LATE);
   wire [NKR_ERR_W-1:0] seq_err_clear = seq_bus_wdata & {NKR_ERR_W{seq_bus_wr && seq_hit_err}};
   wire [NKR_ERR_W-1:0] seq_irq_status = seq_err_q & seq_irq_en_q;
 

@@ -7,90 +7,96 @@ module nkr_wst #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    cfg_bundle_timeout,
-    che_alloc_valid,
-    che_alloc_gen,
-    che_alloc_bundle,
-    che_alloc_snap,
-    wst_alloc_done,
-    wst_alloc_ok,
-    wst_alloc_slot,
-    che_wr_valid,
-    che_wr_slot,
-    che_wr_quad,
-    che_wr_data,
-    che_done_valid,
-    che_done_slot,
-    che_done_flags,
-    gram_rd_req,
-    gram_rd_slot,
-    gram_rd_quad,
-    wst_gram_rd_gnt,
-    wst_gram_rd_valid,
-    gram_taken_valid,
-    gram_taken_slot,
-    wgen_rd_req,
-    wgen_rd_slot,
-    wgen_rd_quad,
-    wst_wgen_rd_gnt,
-    wst_wgen_rd_valid,
-    wgen_wr_req,
-    wgen_wr_slot,
-    wgen_wr_quad,
-    wgen_wr_data,
-    wst_wgen_wr_gnt,
-    wgen_find_valid,
-    wgen_find_gen,
-    wgen_find_bundle,
-    wst_find_done,
-    wst_find_ok,
-    wst_find_slot,
-    wgen_meta_valid,
-    wgen_meta_slot,
-    wgen_meta_data,
-    wgen_meta_state_valid,
-    ld0_req,
-    ld0_gen,
-    ld0_bundle,
-    wst_ld0_done,
-    wst_ld0_status,
-    wst_ld0_slot,
-    wst_ld0_meta,
-    ld0_retire,
-    ld0_rd_req,
-    ld0_rd_slot,
-    ld0_rd_quad,
-    wst_ld0_rd_gnt,
-    wst_ld0_rd_valid,
-    ld1_req,
-    ld1_gen,
-    ld1_bundle,
-    wst_ld1_done,
-    wst_ld1_status,
-    wst_ld1_slot,
-    wst_ld1_meta,
-    ld1_retire,
-    ld1_rd_req,
-    ld1_rd_slot,
-    ld1_rd_quad,
-    wst_ld1_rd_gnt,
-    wst_ld1_rd_valid,
-    dl_pin_bind_valid,
-    dl_pin_bind_ctx,
-    dl_pin_bind_gen,
-    wst_pin_bind_done,
-    wst_pin_bind_ok,
-    wst_pin_bind_snap,
-    dl_pin_unpin_valid,
-    dl_pin_unpin_ctx,
-    dl_pin_unpin_bundle,
-    dl_pin_release_valid,
-    dl_pin_release_ctx,
-    wst_rd_data,
-    wst_err,
-    wst_cnt
+    input clk,
+    input rst_n,
+    input [15:0] cfg_bundle_timeout,
+    // che
+    input che_alloc_valid,
+    input [NKR_GEN_W-1:0] che_alloc_gen,
+    input [NKR_BUNDLE_W-1:0] che_alloc_bundle,
+    input [NKR_SNAP_W-1:0] che_alloc_snap,
+    output wst_alloc_done,
+    output wst_alloc_ok,
+    output [NKR_WST_SLOT_W-1:0] wst_alloc_slot,
+    input che_wr_valid,
+    input [NKR_WST_SLOT_W-1:0] che_wr_slot,
+    input [NKR_QUAD_IDX_W-1:0] che_wr_quad,
+    input [NKR_QUAD_W-1:0] che_wr_data,
+    input che_done_valid,
+    input [NKR_WST_SLOT_W-1:0] che_done_slot,
+    input [NKR_BF_W-1:0] che_done_flags,
+    // gram
+    input gram_rd_req,
+    input [NKR_WST_SLOT_W-1:0] gram_rd_slot,
+    input [NKR_QUAD_IDX_W-1:0] gram_rd_quad,
+    output wst_gram_rd_gnt,
+    output wst_gram_rd_valid,
+    input gram_taken_valid,
+    input [NKR_WST_SLOT_W-1:0] gram_taken_slot,
+    // wgen
+    input wgen_rd_req,
+    input [NKR_WST_SLOT_W-1:0] wgen_rd_slot,
+    input [NKR_QUAD_IDX_W-1:0] wgen_rd_quad,
+    output wst_wgen_rd_gnt,
+    output wst_wgen_rd_valid,
+    input wgen_wr_req,
+    input [NKR_WST_SLOT_W-1:0] wgen_wr_slot,
+    input [NKR_QUAD_IDX_W-1:0] wgen_wr_quad,
+    input [NKR_QUAD_W-1:0] wgen_wr_data,
+    output wst_wgen_wr_gnt,
+    input wgen_find_valid,
+    input [NKR_GEN_W-1:0] wgen_find_gen,
+    input [NKR_BUNDLE_W-1:0] wgen_find_bundle,
+    output wst_find_done,
+    output wst_find_ok,
+    output [NKR_WST_SLOT_W-1:0] wst_find_slot,
+    input wgen_meta_valid,
+    input [NKR_WST_SLOT_W-1:0] wgen_meta_slot,
+    input [NKR_META_W-1:0] wgen_meta_data,
+    input wgen_meta_state_valid,
+    // Load ports
+    input ld0_req,
+    input [NKR_GEN_W-1:0] ld0_gen,
+    input [NKR_BUNDLE_W-1:0] ld0_bundle,
+    output wst_ld0_done,
+    output [NKR_LD_W-1:0] wst_ld0_status,
+    output [NKR_WST_SLOT_W-1:0] wst_ld0_slot,
+    output [NKR_META_W-1:0] wst_ld0_meta,
+    input ld0_retire,
+    input ld0_rd_req,
+    input [NKR_WST_SLOT_W-1:0] ld0_rd_slot,
+    input [NKR_QUAD_IDX_W-1:0] ld0_rd_quad,
+    output wst_ld0_rd_gnt,
+    output wst_ld0_rd_valid,
+    input ld1_req,
+    input [NKR_GEN_W-1:0] ld1_gen,
+    input [NKR_BUNDLE_W-1:0] ld1_bundle,
+    output wst_ld1_done,
+    output [NKR_LD_W-1:0] wst_ld1_status,
+    output [NKR_WST_SLOT_W-1:0] wst_ld1_slot,
+    output [NKR_META_W-1:0] wst_ld1_meta,
+    input ld1_retire,
+    input ld1_rd_req,
+    input [NKR_WST_SLOT_W-1:0] ld1_rd_slot,
+    input [NKR_QUAD_IDX_W-1:0] ld1_rd_quad,
+    output wst_ld1_rd_gnt,
+    output wst_ld1_rd_valid,
+    // Downlink pins
+    input dl_pin_bind_valid,
+    input dl_pin_bind_ctx,
+    input [NKR_GEN_W-1:0] dl_pin_bind_gen,
+    output wst_pin_bind_done,
+    output wst_pin_bind_ok,
+    output [NKR_SNAP_W-1:0] wst_pin_bind_snap,
+    input dl_pin_unpin_valid,
+    input dl_pin_unpin_ctx,
+    input [NKR_BUNDLE_W-1:0] dl_pin_unpin_bundle,
+    input dl_pin_release_valid,
+    input dl_pin_release_ctx,
+    // Read data of every client, errors and counters
+    output [NKR_QUAD_W-1:0] wst_rd_data,
+    output [NKR_ERR_W-1:0] wst_err,
+    output [NKR_CNT_W-1:0] wst_cnt
 );
 
   `include "nkr_defs.vh"
@@ -98,103 +104,6 @@ module nkr_wst #(
 
   localparam WST_ADDR_W = NKR_WST_SLOT_W + NKR_QUAD_IDX_W;
   localparam WST_DEPTH = NKR_WST_SLOTS * NKR_QUADS;
-
-  input clk;
-  input rst_n;
-  input [15:0] cfg_bundle_timeout;
-
-  // che
-  input che_alloc_valid;
-  input [NKR_GEN_W-1:0] che_alloc_gen;
-  input [NKR_BUNDLE_W-1:0] che_alloc_bundle;
-  input [NKR_SNAP_W-1:0] che_alloc_snap;
-  output wst_alloc_done;
-  output wst_alloc_ok;
-  output [NKR_WST_SLOT_W-1:0] wst_alloc_slot;
-  input che_wr_valid;
-  input [NKR_WST_SLOT_W-1:0] che_wr_slot;
-  input [NKR_QUAD_IDX_W-1:0] che_wr_quad;
-  input [NKR_QUAD_W-1:0] che_wr_data;
-  input che_done_valid;
-  input [NKR_WST_SLOT_W-1:0] che_done_slot;
-  input [NKR_BF_W-1:0] che_done_flags;
-
-  // gram
-  input gram_rd_req;
-  input [NKR_WST_SLOT_W-1:0] gram_rd_slot;
-  input [NKR_QUAD_IDX_W-1:0] gram_rd_quad;
-  output wst_gram_rd_gnt;
-  output wst_gram_rd_valid;
-  input gram_taken_valid;
-  input [NKR_WST_SLOT_W-1:0] gram_taken_slot;
-
-  // wgen
-  input wgen_rd_req;
-  input [NKR_WST_SLOT_W-1:0] wgen_rd_slot;
-  input [NKR_QUAD_IDX_W-1:0] wgen_rd_quad;
-  output wst_wgen_rd_gnt;
-  output wst_wgen_rd_valid;
-  input wgen_wr_req;
-  input [NKR_WST_SLOT_W-1:0] wgen_wr_slot;
-  input [NKR_QUAD_IDX_W-1:0] wgen_wr_quad;
-  input [NKR_QUAD_W-1:0] wgen_wr_data;
-  output wst_wgen_wr_gnt;
-  input wgen_find_valid;
-  input [NKR_GEN_W-1:0] wgen_find_gen;
-  input [NKR_BUNDLE_W-1:0] wgen_find_bundle;
-  output wst_find_done;
-  output wst_find_ok;
-  output [NKR_WST_SLOT_W-1:0] wst_find_slot;
-  input wgen_meta_valid;
-  input [NKR_WST_SLOT_W-1:0] wgen_meta_slot;
-  input [NKR_META_W-1:0] wgen_meta_data;
-  input wgen_meta_state_valid;
-
-  // Load ports
-  input ld0_req;
-  input [NKR_GEN_W-1:0] ld0_gen;
-  input [NKR_BUNDLE_W-1:0] ld0_bundle;
-  output wst_ld0_done;
-  output [NKR_LD_W-1:0] wst_ld0_status;
-  output [NKR_WST_SLOT_W-1:0] wst_ld0_slot;
-  output [NKR_META_W-1:0] wst_ld0_meta;
-  input ld0_retire;
-  input ld0_rd_req;
-  input [NKR_WST_SLOT_W-1:0] ld0_rd_slot;
-  input [NKR_QUAD_IDX_W-1:0] ld0_rd_quad;
-  output wst_ld0_rd_gnt;
-  output wst_ld0_rd_valid;
-  input ld1_req;
-  input [NKR_GEN_W-1:0] ld1_gen;
-  input [NKR_BUNDLE_W-1:0] ld1_bundle;
-  output wst_ld1_done;
-  output [NKR_LD_W-1:0] wst_ld1_status;
-  output [NKR_WST_SLOT_W-1:0] wst_ld1_slot;
-  output [NKR_META_W-1:0] wst_ld1_meta;
-  input ld1_retire;
-  input ld1_rd_req;
-  input [NKR_WST_SLOT_W-1:0] ld1_rd_slot;
-  input [NKR_QUAD_IDX_W-1:0] ld1_rd_quad;
-  output wst_ld1_rd_gnt;
-  output wst_ld1_rd_valid;
-
-  // Downlink pins
-  input dl_pin_bind_valid;
-  input dl_pin_bind_ctx;
-  input [NKR_GEN_W-1:0] dl_pin_bind_gen;
-  output wst_pin_bind_done;
-  output wst_pin_bind_ok;
-  output [NKR_SNAP_W-1:0] wst_pin_bind_snap;
-  input dl_pin_unpin_valid;
-  input dl_pin_unpin_ctx;
-  input [NKR_BUNDLE_W-1:0] dl_pin_unpin_bundle;
-  input dl_pin_release_valid;
-  input dl_pin_release_ctx;
-
-  // Read data of every client, errors and counters
-  output [NKR_QUAD_W-1:0] wst_rd_data;
-  output [NKR_ERR_W-1:0] wst_err;
-  output [NKR_CNT_W-1:0] wst_cnt;
 
   // ==========================================================================
   // Control
@@ -290,6 +199,7 @@ module nkr_wst #(
       .ADDR_W(NKR_WST_SLOT_W)
   ) u_meta0 (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wst_meta_wr_en),
       .wr_addr(wst_meta_wr_slot),
       .wr_data(wst_meta_data_s1),
@@ -304,6 +214,7 @@ module nkr_wst #(
       .ADDR_W(NKR_WST_SLOT_W)
   ) u_meta1 (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wst_meta_wr_en),
       .wr_addr(wst_meta_wr_slot),
       .wr_data(wst_meta_data_s1),
@@ -368,6 +279,7 @@ module nkr_wst #(
       .ADDR_W(WST_ADDR_W)
   ) u_data (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (wst_ram_en),
       .we   (wst_ram_we),
       .addr (wst_ram_addr),

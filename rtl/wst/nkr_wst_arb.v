@@ -7,41 +7,41 @@ module nkr_wst_arb #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    che_wr_valid,
-    che_wr_slot,
-    che_wr_quad,
-    che_wr_data,
-    ld0_rd_req,
-    ld0_rd_slot,
-    ld0_rd_quad,
-    wst_ld0_rd_gnt,
-    wst_ld0_rd_valid,
-    ld1_rd_req,
-    ld1_rd_slot,
-    ld1_rd_quad,
-    wst_ld1_rd_gnt,
-    wst_ld1_rd_valid,
-    wgen_wr_req,
-    wgen_wr_slot,
-    wgen_wr_quad,
-    wgen_wr_data,
-    wst_wgen_wr_gnt,
-    wgen_rd_req,
-    wgen_rd_slot,
-    wgen_rd_quad,
-    wst_wgen_rd_gnt,
-    wst_wgen_rd_valid,
-    gram_rd_req,
-    gram_rd_slot,
-    gram_rd_quad,
-    wst_gram_rd_gnt,
-    wst_gram_rd_valid,
-    ram_en,
-    ram_we,
-    ram_addr,
-    ram_wdata
+    input clk,
+    input rst_n,
+    input che_wr_valid,
+    input [NKR_WST_SLOT_W-1:0] che_wr_slot,
+    input [NKR_QUAD_IDX_W-1:0] che_wr_quad,
+    input [NKR_QUAD_W-1:0] che_wr_data,
+    input ld0_rd_req,
+    input [NKR_WST_SLOT_W-1:0] ld0_rd_slot,
+    input [NKR_QUAD_IDX_W-1:0] ld0_rd_quad,
+    output wst_ld0_rd_gnt,
+    output wst_ld0_rd_valid,
+    input ld1_rd_req,
+    input [NKR_WST_SLOT_W-1:0] ld1_rd_slot,
+    input [NKR_QUAD_IDX_W-1:0] ld1_rd_quad,
+    output wst_ld1_rd_gnt,
+    output wst_ld1_rd_valid,
+    input wgen_wr_req,
+    input [NKR_WST_SLOT_W-1:0] wgen_wr_slot,
+    input [NKR_QUAD_IDX_W-1:0] wgen_wr_quad,
+    input [NKR_QUAD_W-1:0] wgen_wr_data,
+    output wst_wgen_wr_gnt,
+    input wgen_rd_req,
+    input [NKR_WST_SLOT_W-1:0] wgen_rd_slot,
+    input [NKR_QUAD_IDX_W-1:0] wgen_rd_quad,
+    output wst_wgen_rd_gnt,
+    output wst_wgen_rd_valid,
+    input gram_rd_req,
+    input [NKR_WST_SLOT_W-1:0] gram_rd_slot,
+    input [NKR_QUAD_IDX_W-1:0] gram_rd_quad,
+    output wst_gram_rd_gnt,
+    output wst_gram_rd_valid,
+    output ram_en,
+    output ram_we,
+    output [WST_ADDR_W-1:0] ram_addr,
+    output [NKR_QUAD_W-1:0] ram_wdata
 );
 
   `include "nkr_defs.vh"
@@ -63,42 +63,6 @@ module nkr_wst_arb #(
   localparam WST_RR_WGEN_WR = 1;
   localparam WST_RR_WGEN_RD = 2;
   localparam WST_RR_GRAM = 3;
-
-  input clk;
-  input rst_n;
-  input che_wr_valid;
-  input [NKR_WST_SLOT_W-1:0] che_wr_slot;
-  input [NKR_QUAD_IDX_W-1:0] che_wr_quad;
-  input [NKR_QUAD_W-1:0] che_wr_data;
-  input ld0_rd_req;
-  input [NKR_WST_SLOT_W-1:0] ld0_rd_slot;
-  input [NKR_QUAD_IDX_W-1:0] ld0_rd_quad;
-  output wst_ld0_rd_gnt;
-  output wst_ld0_rd_valid;
-  input ld1_rd_req;
-  input [NKR_WST_SLOT_W-1:0] ld1_rd_slot;
-  input [NKR_QUAD_IDX_W-1:0] ld1_rd_quad;
-  output wst_ld1_rd_gnt;
-  output wst_ld1_rd_valid;
-  input wgen_wr_req;
-  input [NKR_WST_SLOT_W-1:0] wgen_wr_slot;
-  input [NKR_QUAD_IDX_W-1:0] wgen_wr_quad;
-  input [NKR_QUAD_W-1:0] wgen_wr_data;
-  output wst_wgen_wr_gnt;
-  input wgen_rd_req;
-  input [NKR_WST_SLOT_W-1:0] wgen_rd_slot;
-  input [NKR_QUAD_IDX_W-1:0] wgen_rd_quad;
-  output wst_wgen_rd_gnt;
-  output wst_wgen_rd_valid;
-  input gram_rd_req;
-  input [NKR_WST_SLOT_W-1:0] gram_rd_slot;
-  input [NKR_QUAD_IDX_W-1:0] gram_rd_quad;
-  output wst_gram_rd_gnt;
-  output wst_gram_rd_valid;
-  output ram_en;
-  output ram_we;
-  output [WST_ADDR_W-1:0] ram_addr;
-  output [NKR_QUAD_W-1:0] ram_wdata;
 
   // Parameter check
   generate

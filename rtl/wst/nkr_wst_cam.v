@@ -7,14 +7,13 @@ module nkr_wst_cam #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    ctx_hit,
-    bundle,
-    slot_mapped,
-    slot_ctx,
-    slot_bundle,
-    match,
-    hit,
-    slot
+    input [NKR_WST_GENS-1:0] ctx_hit,
+    input [NKR_WST_SLOTS-1:0] bundle_eq,
+    input [NKR_WST_SLOTS-1:0] slot_mapped,
+    input [NKR_WST_SLOTS*WST_CTX_W-1:0] slot_ctx,
+    output [NKR_WST_SLOTS-1:0] match,
+    output hit,
+    output [NKR_WST_SLOT_W-1:0] slot
 );
 
   `include "nkr_defs.vh"
@@ -22,28 +21,19 @@ module nkr_wst_cam #(
 
   localparam WST_CTX_W = $clog2(NKR_WST_GENS);
 
-  input [NKR_WST_GENS-1:0] ctx_hit;
-  input [NKR_BUNDLE_W-1:0] bundle;
-  input [NKR_WST_SLOTS-1:0] slot_mapped;
-  input [NKR_WST_SLOTS*WST_CTX_W-1:0] slot_ctx;
-  input [NKR_WST_SLOTS*NKR_BUNDLE_W-1:0] slot_bundle;
-  output [NKR_WST_SLOTS-1:0] match;
-  output hit;
-  output [NKR_WST_SLOT_W-1:0] slot;
-
   // --------------------------------------------------------------------------
   // Tag compare
   // --------------------------------------------------------------------------
   // Every mapped slot holds the context and bundle it was allocated for, so
   // the maps of all live generations are read with one compare per slot. At
-  // most one slot matches, because a bundle is allocated once a context.
+  // most one slot matches, because a bundle is allocated once a context. The
+  // bundle compare comes registered from the cycle before.
   genvar s;
   genvar b;
 
   generate
     for (s = 0; s < NKR_WST_SLOTS; s = s + 1) begin : g_slot
-      assign match[s] = slot_mapped[s] && ctx_hit[slot_ctx[s*WST_CTX_W+:WST_CTX_W]] &&
-          slot_bundle[s*NKR_BUNDLE_W+:NKR_BUNDLE_W] == bundle;
+      assign match[s] = slot_mapped[s] && ctx_hit[slot_ctx[s*WST_CTX_W+:WST_CTX_W]] && bundle_eq[s];
     end
   endgenerate
 

@@ -7,63 +7,63 @@ module nkr_wst_ctl #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    cfg_bundle_timeout,
-    che_alloc_valid,
-    che_alloc_gen,
-    che_alloc_bundle,
-    che_alloc_snap,
-    wst_alloc_done,
-    wst_alloc_ok,
-    wst_alloc_slot,
-    che_done_valid,
-    che_done_slot,
-    che_done_flags,
-    gram_taken_valid,
-    gram_taken_slot,
-    wgen_find_valid,
-    wgen_find_gen,
-    wgen_find_bundle,
-    wst_find_done,
-    wst_find_ok,
-    wst_find_slot,
-    wgen_meta_valid,
-    wgen_meta_slot,
-    wgen_meta_state_valid,
-    meta_wr_en,
-    meta_wr_slot,
-    ld0_req,
-    ld0_gen,
-    ld0_bundle,
-    ld0_retire,
-    ld0_meta_rd_en,
-    ld0_meta_rd_slot,
-    wst_ld0_done,
-    wst_ld0_status,
-    wst_ld0_slot,
-    ld1_req,
-    ld1_gen,
-    ld1_bundle,
-    ld1_retire,
-    ld1_meta_rd_en,
-    ld1_meta_rd_slot,
-    wst_ld1_done,
-    wst_ld1_status,
-    wst_ld1_slot,
-    dl_pin_bind_valid,
-    dl_pin_bind_ctx,
-    dl_pin_bind_gen,
-    wst_pin_bind_done,
-    wst_pin_bind_ok,
-    wst_pin_bind_snap,
-    dl_pin_unpin_valid,
-    dl_pin_unpin_ctx,
-    dl_pin_unpin_bundle,
-    dl_pin_release_valid,
-    dl_pin_release_ctx,
-    wst_err,
-    wst_cnt
+    input clk,
+    input rst_n,
+    input [15:0] cfg_bundle_timeout,
+    input che_alloc_valid,
+    input [NKR_GEN_W-1:0] che_alloc_gen,
+    input [NKR_BUNDLE_W-1:0] che_alloc_bundle,
+    input [NKR_SNAP_W-1:0] che_alloc_snap,
+    output wst_alloc_done,
+    output wst_alloc_ok,
+    output [WST_SLOT_W-1:0] wst_alloc_slot,
+    input che_done_valid,
+    input [WST_SLOT_W-1:0] che_done_slot,
+    input [NKR_BF_W-1:0] che_done_flags,
+    input gram_taken_valid,
+    input [WST_SLOT_W-1:0] gram_taken_slot,
+    input wgen_find_valid,
+    input [NKR_GEN_W-1:0] wgen_find_gen,
+    input [NKR_BUNDLE_W-1:0] wgen_find_bundle,
+    output wst_find_done,
+    output wst_find_ok,
+    output [WST_SLOT_W-1:0] wst_find_slot,
+    input wgen_meta_valid,
+    input [WST_SLOT_W-1:0] wgen_meta_slot,
+    input wgen_meta_state_valid,
+    output meta_wr_en,
+    output [WST_SLOT_W-1:0] meta_wr_slot,
+    input ld0_req,
+    input [NKR_GEN_W-1:0] ld0_gen,
+    input [NKR_BUNDLE_W-1:0] ld0_bundle,
+    input ld0_retire,
+    output ld0_meta_rd_en,
+    output [WST_SLOT_W-1:0] ld0_meta_rd_slot,
+    output wst_ld0_done,
+    output [NKR_LD_W-1:0] wst_ld0_status,
+    output [WST_SLOT_W-1:0] wst_ld0_slot,
+    input ld1_req,
+    input [NKR_GEN_W-1:0] ld1_gen,
+    input [NKR_BUNDLE_W-1:0] ld1_bundle,
+    input ld1_retire,
+    output ld1_meta_rd_en,
+    output [WST_SLOT_W-1:0] ld1_meta_rd_slot,
+    output wst_ld1_done,
+    output [NKR_LD_W-1:0] wst_ld1_status,
+    output [WST_SLOT_W-1:0] wst_ld1_slot,
+    input dl_pin_bind_valid,
+    input dl_pin_bind_ctx,
+    input [NKR_GEN_W-1:0] dl_pin_bind_gen,
+    output wst_pin_bind_done,
+    output wst_pin_bind_ok,
+    output [NKR_SNAP_W-1:0] wst_pin_bind_snap,
+    input dl_pin_unpin_valid,
+    input dl_pin_unpin_ctx,
+    input [NKR_BUNDLE_W-1:0] dl_pin_unpin_bundle,
+    input dl_pin_release_valid,
+    input dl_pin_release_ctx,
+    output [NKR_ERR_W-1:0] wst_err,
+    output [NKR_CNT_W-1:0] wst_cnt
 );
 
   `include "nkr_defs.vh"
@@ -76,64 +76,6 @@ module nkr_wst_ctl #(
   localparam WST_PINS = 2;
   localparam WST_STAMP_W = 17;
   localparam WST_BAD_W = 4;
-
-  input clk;
-  input rst_n;
-  input [15:0] cfg_bundle_timeout;
-  input che_alloc_valid;
-  input [NKR_GEN_W-1:0] che_alloc_gen;
-  input [NKR_BUNDLE_W-1:0] che_alloc_bundle;
-  input [NKR_SNAP_W-1:0] che_alloc_snap;
-  output wst_alloc_done;
-  output wst_alloc_ok;
-  output [WST_SLOT_W-1:0] wst_alloc_slot;
-  input che_done_valid;
-  input [WST_SLOT_W-1:0] che_done_slot;
-  input [NKR_BF_W-1:0] che_done_flags;
-  input gram_taken_valid;
-  input [WST_SLOT_W-1:0] gram_taken_slot;
-  input wgen_find_valid;
-  input [NKR_GEN_W-1:0] wgen_find_gen;
-  input [NKR_BUNDLE_W-1:0] wgen_find_bundle;
-  output wst_find_done;
-  output wst_find_ok;
-  output [WST_SLOT_W-1:0] wst_find_slot;
-  input wgen_meta_valid;
-  input [WST_SLOT_W-1:0] wgen_meta_slot;
-  input wgen_meta_state_valid;
-  output meta_wr_en;
-  output [WST_SLOT_W-1:0] meta_wr_slot;
-  input ld0_req;
-  input [NKR_GEN_W-1:0] ld0_gen;
-  input [NKR_BUNDLE_W-1:0] ld0_bundle;
-  input ld0_retire;
-  output ld0_meta_rd_en;
-  output [WST_SLOT_W-1:0] ld0_meta_rd_slot;
-  output wst_ld0_done;
-  output [NKR_LD_W-1:0] wst_ld0_status;
-  output [WST_SLOT_W-1:0] wst_ld0_slot;
-  input ld1_req;
-  input [NKR_GEN_W-1:0] ld1_gen;
-  input [NKR_BUNDLE_W-1:0] ld1_bundle;
-  input ld1_retire;
-  output ld1_meta_rd_en;
-  output [WST_SLOT_W-1:0] ld1_meta_rd_slot;
-  output wst_ld1_done;
-  output [NKR_LD_W-1:0] wst_ld1_status;
-  output [WST_SLOT_W-1:0] wst_ld1_slot;
-  input dl_pin_bind_valid;
-  input dl_pin_bind_ctx;
-  input [NKR_GEN_W-1:0] dl_pin_bind_gen;
-  output wst_pin_bind_done;
-  output wst_pin_bind_ok;
-  output [NKR_SNAP_W-1:0] wst_pin_bind_snap;
-  input dl_pin_unpin_valid;
-  input dl_pin_unpin_ctx;
-  input [NKR_BUNDLE_W-1:0] dl_pin_unpin_bundle;
-  input dl_pin_release_valid;
-  input dl_pin_release_ctx;
-  output [NKR_ERR_W-1:0] wst_err;
-  output [NKR_CNT_W-1:0] wst_cnt;
 
   localparam [WST_SLOTS-1:0] WST_SLOT_ONE = 1;
   localparam [WST_SLOTS-1:0] WST_SLOTS_NONE = {WST_SLOTS{1'b0}};
@@ -157,7 +99,6 @@ module nkr_wst_ctl #(
   reg  [  WST_SLOT_W-1:0] wst_taken_slot_s1;
   reg                     wst_find_v_s1;
   reg  [   NKR_GEN_W-1:0] wst_find_gen_s1;
-  reg  [NKR_BUNDLE_W-1:0] wst_find_bundle_s1;
   reg                     wst_meta_v_s1;
   reg  [  WST_SLOT_W-1:0] wst_meta_slot_s1;
   reg                     wst_meta_state_s1;
@@ -174,7 +115,6 @@ module nkr_wst_ctl #(
   reg  [   NKR_GEN_W-1:0] wst_bind_gen_s1;
   reg                     wst_unpin_v_s1;
   reg                     wst_unpin_ctx_s1;
-  reg  [NKR_BUNDLE_W-1:0] wst_unpin_bundle_s1;
   reg                     wst_release_v_s1;
   reg                     wst_release_ctx_s1;
 
@@ -194,7 +134,6 @@ module nkr_wst_ctl #(
       wst_taken_slot_s1   <= {WST_SLOT_W{1'b0}};
       wst_find_v_s1       <= 1'b0;
       wst_find_gen_s1     <= {NKR_GEN_W{1'b0}};
-      wst_find_bundle_s1  <= {NKR_BUNDLE_W{1'b0}};
       wst_meta_v_s1       <= 1'b0;
       wst_meta_slot_s1    <= {WST_SLOT_W{1'b0}};
       wst_meta_state_s1   <= 1'b0;
@@ -211,7 +150,6 @@ module nkr_wst_ctl #(
       wst_bind_gen_s1     <= {NKR_GEN_W{1'b0}};
       wst_unpin_v_s1      <= 1'b0;
       wst_unpin_ctx_s1    <= 1'b0;
-      wst_unpin_bundle_s1 <= {NKR_BUNDLE_W{1'b0}};
       wst_release_v_s1    <= 1'b0;
       wst_release_ctx_s1  <= 1'b0;
     end else begin
@@ -226,7 +164,6 @@ module nkr_wst_ctl #(
       wst_taken_slot_s1   <= gram_taken_slot;
       wst_find_v_s1       <= wgen_find_valid;
       wst_find_gen_s1     <= wgen_find_gen;
-      wst_find_bundle_s1  <= wgen_find_bundle;
       wst_meta_v_s1       <= wgen_meta_valid;
       wst_meta_slot_s1    <= wgen_meta_slot;
       wst_meta_state_s1   <= wgen_meta_state_valid;
@@ -243,7 +180,6 @@ module nkr_wst_ctl #(
       wst_bind_gen_s1     <= dl_pin_bind_gen;
       wst_unpin_v_s1      <= dl_pin_unpin_valid;
       wst_unpin_ctx_s1    <= dl_pin_unpin_ctx;
-      wst_unpin_bundle_s1 <= dl_pin_unpin_bundle;
       wst_release_v_s1    <= dl_pin_release_valid;
       wst_release_ctx_s1  <= dl_pin_release_ctx;
     end
@@ -257,6 +193,22 @@ module nkr_wst_ctl #(
       wst_now_q <= {WST_STAMP_W{1'b0}};
     end else begin
       wst_now_q <= wst_now_q + {{(WST_STAMP_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // The bundle timeout runs from the last beat of the bundle's last pilot
+  // RE at ul_in. The slot takes its stamp NKR_PIL_DONE_LAT cycles after that
+  // beat, so its stamp counter trails wst_now_q by as much.
+  localparam integer WST_PILOT_LAG_I = NKR_PIL_DONE_LAT;
+  localparam [WST_STAMP_W-1:0] WST_PILOT_LAG = WST_PILOT_LAG_I[WST_STAMP_W-1:0];
+
+  reg [WST_STAMP_W-1:0] wst_pilot_now_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wst_pilot_now_q <= {WST_STAMP_W{1'b0}} - WST_PILOT_LAG;
+    end else begin
+      wst_pilot_now_q <= wst_pilot_now_q + {{(WST_STAMP_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -296,7 +248,6 @@ module nkr_wst_ctl #(
   wire [              WST_PINS-1:0] wst_alloc_pin;
   wire [              WST_GENS-1:0] wst_ctx_live;
   wire [              WST_GENS-1:0] wst_ctx_superseded;
-  wire [              WST_GENS-1:0] wst_ctx_stale;
   wire [    WST_GENS*NKR_GEN_W-1:0] wst_ctx_gen;
   wire [   WST_GENS*NKR_SNAP_W-1:0] wst_ctx_snap;
 
@@ -309,7 +260,7 @@ module nkr_wst_ctl #(
       ) u_slot (
           .clk            (clk),
           .rst_n          (rst_n),
-          .now            (wst_now_q),
+          .now            (wst_pilot_now_q),
           .alloc_hit      (wst_alloc_hit[s]),
           .alloc_ctx      (wst_alloc_ctx),
           .alloc_bundle   (wst_alloc_bundle_s1),
@@ -440,6 +391,52 @@ module nkr_wst_ctl #(
   assign wst_alloc_ctx = wst_newest_hit ? wst_newest_q : wst_ctx_free;
   assign wst_alloc_hit = wst_alloc_ok_s1 ? (WST_SLOT_ONE << wst_slot_free) : WST_SLOTS_NONE;
 
+  // --------------------------------------------------------------------------
+  // Bundle tag compares, one cycle ahead
+  // --------------------------------------------------------------------------
+  // Each lookup compares the slot tags with its bundle as the request
+  // arrives and registers the result with the request. A slot allocated in
+  // that cycle is compared with its new bundle, so the result equals the
+  // compare against the tags that the lookup cycle holds.
+  reg [WST_SLOTS-1:0] wst_find_eq_s1;
+  reg [WST_SLOTS-1:0] wst_ld0_eq_s1;
+  reg [WST_SLOTS-1:0] wst_ld1_eq_s1;
+  reg [WST_SLOTS-1:0] wst_unpin_eq_s1;
+  wire [WST_SLOTS-1:0] wst_find_eq_s0;
+  wire [WST_SLOTS-1:0] wst_ld0_eq_s0;
+  wire [WST_SLOTS-1:0] wst_ld1_eq_s0;
+  wire [WST_SLOTS-1:0] wst_unpin_eq_s0;
+
+  wire wst_alloc_find_eq = wst_alloc_bundle_s1 == wgen_find_bundle;
+  wire wst_alloc_ld0_eq = wst_alloc_bundle_s1 == ld0_bundle;
+  wire wst_alloc_ld1_eq = wst_alloc_bundle_s1 == ld1_bundle;
+  wire wst_alloc_unpin_eq = wst_alloc_bundle_s1 == dl_pin_unpin_bundle;
+
+  generate
+    for (s = 0; s < WST_SLOTS; s = s + 1) begin : g_tag_eq
+      wire [NKR_BUNDLE_W-1:0] wst_tag = wst_slot_bundle[s*NKR_BUNDLE_W+:NKR_BUNDLE_W];
+      assign wst_find_eq_s0[s] = wst_alloc_hit[s] ? wst_alloc_find_eq : wst_tag == wgen_find_bundle;
+      assign wst_ld0_eq_s0[s] = wst_alloc_hit[s] ? wst_alloc_ld0_eq : wst_tag == ld0_bundle;
+      assign wst_ld1_eq_s0[s] = wst_alloc_hit[s] ? wst_alloc_ld1_eq : wst_tag == ld1_bundle;
+      assign wst_unpin_eq_s0[s] = wst_alloc_hit[s] ? wst_alloc_unpin_eq :
+          wst_tag == dl_pin_unpin_bundle;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wst_find_eq_s1  <= WST_SLOTS_NONE;
+      wst_ld0_eq_s1   <= WST_SLOTS_NONE;
+      wst_ld1_eq_s1   <= WST_SLOTS_NONE;
+      wst_unpin_eq_s1 <= WST_SLOTS_NONE;
+    end else begin
+      wst_find_eq_s1  <= wst_find_eq_s0;
+      wst_ld0_eq_s1   <= wst_ld0_eq_s0;
+      wst_ld1_eq_s1   <= wst_ld1_eq_s0;
+      wst_unpin_eq_s1 <= wst_unpin_eq_s0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wst_newest_valid_q <= 1'b0;
@@ -458,15 +455,11 @@ module nkr_wst_ctl #(
   ) u_ctx (
       .clk(clk),
       .rst_n(rst_n),
-      .now(wst_now_q),
-      .cfg_bundle_timeout(cfg_bundle_timeout),
       .create_valid(wst_alloc_new && wst_ctx_free_found),
       .create_ctx(wst_ctx_free),
       .create_gen(wst_alloc_gen_s1),
       .create_snap(wst_alloc_snap_s1),
       .supersede_valid(wst_alloc_new),
-      .touch_valid(wst_alloc_v_s1 && wst_alloc_ctx_ok),
-      .touch_ctx(wst_alloc_ctx),
       .record_valid(wst_alloc_v_s1 && wst_alloc_ctx_ok && wst_alloc_in_range && !wst_alloc_dup),
       .record_ctx(wst_alloc_ctx),
       .record_bundle(wst_alloc_bundle_s1),
@@ -474,7 +467,6 @@ module nkr_wst_ctl #(
       .release_ctx(wst_ctx_release),
       .ctx_live(wst_ctx_live),
       .ctx_superseded(wst_ctx_superseded),
-      .ctx_stale(wst_ctx_stale),
       .ctx_gen(wst_ctx_gen),
       .ctx_snap(wst_ctx_snap),
       .seen_ctx({ctx_index(wst_ld1_ctx_hit), ctx_index(wst_ld0_ctx_hit), wst_newest_q}),
@@ -513,10 +505,9 @@ module nkr_wst_ctl #(
       .NKR_PRBS    (NKR_PRBS)
   ) u_find_cam (
       .ctx_hit    (wst_find_ctx_hit),
-      .bundle     (wst_find_bundle_s1),
+      .bundle_eq  (wst_find_eq_s1),
       .slot_mapped(wst_slot_mapped),
       .slot_ctx   (wst_slot_ctx),
-      .slot_bundle(wst_slot_bundle),
       .match      (wst_find_match),
       .hit        (wst_find_cam_hit),
       .slot       (wst_find_cam_slot)
@@ -584,10 +575,9 @@ module nkr_wst_ctl #(
       .NKR_PRBS    (NKR_PRBS)
   ) u_ld0_cam (
       .ctx_hit    (wst_ld0_ctx_hit),
-      .bundle     (wst_ld0_bundle_s1),
+      .bundle_eq  (wst_ld0_eq_s1),
       .slot_mapped(wst_slot_mapped),
       .slot_ctx   (wst_slot_ctx),
-      .slot_bundle(wst_slot_bundle),
       .match      (wst_ld0_match),
       .hit        (wst_ld0_cam_hit),
       .slot       (wst_ld0_cam_slot)
@@ -604,7 +594,6 @@ module nkr_wst_ctl #(
       .retire_s1        (wst_ld0_retire_s1),
       .ctx_found_s1     (|wst_ld0_ctx_hit),
       .ctx_superseded_s1(|(wst_ld0_ctx_hit & wst_ctx_superseded)),
-      .ctx_stale_s1     (|(wst_ld0_ctx_hit & wst_ctx_stale)),
       .seen_alloc_s1    (wst_seen_alloc[1]),
       .seen_failed_s1   (wst_seen_failed[1]),
       .cam_hit_s1       (wst_ld0_cam_hit),
@@ -626,10 +615,9 @@ module nkr_wst_ctl #(
       .NKR_PRBS    (NKR_PRBS)
   ) u_ld1_cam (
       .ctx_hit    (wst_ld1_ctx_hit),
-      .bundle     (wst_ld1_bundle_s1),
+      .bundle_eq  (wst_ld1_eq_s1),
       .slot_mapped(wst_slot_mapped),
       .slot_ctx   (wst_slot_ctx),
-      .slot_bundle(wst_slot_bundle),
       .match      (wst_ld1_match),
       .hit        (wst_ld1_cam_hit),
       .slot       (wst_ld1_cam_slot)
@@ -646,7 +634,6 @@ module nkr_wst_ctl #(
       .retire_s1        (wst_ld1_retire_s1),
       .ctx_found_s1     (|wst_ld1_ctx_hit),
       .ctx_superseded_s1(|(wst_ld1_ctx_hit & wst_ctx_superseded)),
-      .ctx_stale_s1     (|(wst_ld1_ctx_hit & wst_ctx_stale)),
       .seen_alloc_s1    (wst_seen_alloc[2]),
       .seen_failed_s1   (wst_seen_failed[2]),
       .cam_hit_s1       (wst_ld1_cam_hit),
@@ -679,30 +666,29 @@ module nkr_wst_ctl #(
       .NKR_LAYERS  (NKR_LAYERS),
       .NKR_PRBS    (NKR_PRBS)
   ) u_pin (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .bind_v_s1      (wst_bind_v_s1),
-      .bind_sel_s1    (wst_bind_ctx_s1),
-      .bind_ctx_hit   (wst_bind_ctx_hit),
-      .unpin_v_s1     (wst_unpin_v_s1),
-      .unpin_sel_s1   (wst_unpin_ctx_s1),
-      .unpin_bundle_s1(wst_unpin_bundle_s1),
-      .release_v_s1   (wst_release_v_s1),
-      .release_sel_s1 (wst_release_ctx_s1),
-      .alloc_ctx      (wst_alloc_ctx),
-      .slot_mapped    (wst_slot_mapped),
-      .slot_ctx       (wst_slot_ctx),
-      .slot_bundle    (wst_slot_bundle),
-      .ctx_snap       (wst_ctx_snap),
-      .pin0_set       (wst_pin0_set),
-      .pin1_set       (wst_pin1_set),
-      .pin0_clr       (wst_pin0_clr),
-      .pin1_clr       (wst_pin1_clr),
-      .alloc_pin      (wst_alloc_pin),
-      .ctx_pinned     (wst_ctx_pinned),
-      .bind_done_s2   (wst_bind_done_s2),
-      .bind_ok_s2     (wst_bind_ok_s2),
-      .bind_snap_s2   (wst_bind_snap_s2)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bind_v_s1     (wst_bind_v_s1),
+      .bind_sel_s1   (wst_bind_ctx_s1),
+      .bind_ctx_hit  (wst_bind_ctx_hit),
+      .unpin_v_s1    (wst_unpin_v_s1),
+      .unpin_sel_s1  (wst_unpin_ctx_s1),
+      .unpin_eq_s1   (wst_unpin_eq_s1),
+      .release_v_s1  (wst_release_v_s1),
+      .release_sel_s1(wst_release_ctx_s1),
+      .alloc_ctx     (wst_alloc_ctx),
+      .slot_mapped   (wst_slot_mapped),
+      .slot_ctx      (wst_slot_ctx),
+      .ctx_snap      (wst_ctx_snap),
+      .pin0_set      (wst_pin0_set),
+      .pin1_set      (wst_pin1_set),
+      .pin0_clr      (wst_pin0_clr),
+      .pin1_clr      (wst_pin1_clr),
+      .alloc_pin     (wst_alloc_pin),
+      .ctx_pinned    (wst_ctx_pinned),
+      .bind_done_s2  (wst_bind_done_s2),
+      .bind_ok_s2    (wst_bind_ok_s2),
+      .bind_snap_s2  (wst_bind_snap_s2)
   );
 
   // ==========================================================================

@@ -7,26 +7,25 @@ module nkr_wst_load #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    req_s1,
-    retire_s1,
-    ctx_found_s1,
-    ctx_superseded_s1,
-    ctx_stale_s1,
-    seen_alloc_s1,
-    seen_failed_s1,
-    cam_hit_s1,
-    cam_match_s1,
-    cam_slot_s1,
-    slot_valid,
-    slot_invalid,
-    register_hit,
-    retire_hit,
-    mismatch_s1,
-    load_done_s2,
-    load_status_s2,
-    load_slot_s2
+    input clk,
+    input rst_n,
+    input req_s1,
+    input retire_s1,
+    input ctx_found_s1,
+    input ctx_superseded_s1,
+    input seen_alloc_s1,
+    input seen_failed_s1,
+    input cam_hit_s1,
+    input [NKR_WST_SLOTS-1:0] cam_match_s1,
+    input [NKR_WST_SLOT_W-1:0] cam_slot_s1,
+    input [NKR_WST_SLOTS-1:0] slot_valid,
+    input [NKR_WST_SLOTS-1:0] slot_invalid,
+    output [NKR_WST_SLOTS-1:0] register_hit,
+    output [NKR_WST_SLOTS-1:0] retire_hit,
+    output mismatch_s1,
+    output load_done_s2,
+    output [NKR_LD_W-1:0] load_status_s2,
+    output [NKR_WST_SLOT_W-1:0] load_slot_s2
 );
 
   `include "nkr_defs.vh"
@@ -35,27 +34,6 @@ module nkr_wst_load #(
   // Registrations a port may hold at once
   localparam WST_REG_DEPTH = 4;
   localparam WST_REG_IDX_W = 2;
-
-  input clk;
-  input rst_n;
-  input req_s1;
-  input retire_s1;
-  input ctx_found_s1;
-  input ctx_superseded_s1;
-  input ctx_stale_s1;
-  input seen_alloc_s1;
-  input seen_failed_s1;
-  input cam_hit_s1;
-  input [NKR_WST_SLOTS-1:0] cam_match_s1;
-  input [NKR_WST_SLOT_W-1:0] cam_slot_s1;
-  input [NKR_WST_SLOTS-1:0] slot_valid;
-  input [NKR_WST_SLOTS-1:0] slot_invalid;
-  output [NKR_WST_SLOTS-1:0] register_hit;
-  output [NKR_WST_SLOTS-1:0] retire_hit;
-  output mismatch_s1;
-  output load_done_s2;
-  output [NKR_LD_W-1:0] load_status_s2;
-  output [NKR_WST_SLOT_W-1:0] load_slot_s2;
 
   localparam [WST_REG_IDX_W:0] WST_REG_FULL = WST_REG_DEPTH;
   localparam [WST_REG_IDX_W:0] WST_REG_ONE = 1;
@@ -77,6 +55,9 @@ module nkr_wst_load #(
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
+  // A load comes from a symbol after the pilot symbol of its generation, and
+  // che allocates only during the pilot symbol, so a bundle that the
+  // generation never allocated never will be and is answered INVALID at once.
   wire wst_slot_valid = |(cam_match_s1 & slot_valid);
   wire wst_slot_invalid = |(cam_match_s1 & slot_invalid);
   reg [NKR_LD_W-1:0] wst_status;
@@ -96,10 +77,8 @@ module nkr_wst_load #(
       wst_status = NKR_LD_INVALID;
     end else if (seen_alloc_s1 || ctx_superseded_s1) begin
       wst_status = NKR_LD_MISMATCH;
-    end else if (ctx_stale_s1) begin
-      wst_status = NKR_LD_INVALID;
     end else begin
-      wst_status = NKR_LD_WAIT;
+      wst_status = NKR_LD_INVALID;
     end
   end
 

@@ -7,30 +7,29 @@ module nkr_wst_pin #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    bind_v_s1,
-    bind_sel_s1,
-    bind_ctx_hit,
-    unpin_v_s1,
-    unpin_sel_s1,
-    unpin_bundle_s1,
-    release_v_s1,
-    release_sel_s1,
-    alloc_ctx,
-    slot_mapped,
-    slot_ctx,
-    slot_bundle,
-    ctx_snap,
-    pin0_set,
-    pin1_set,
-    pin0_clr,
-    pin1_clr,
-    alloc_pin,
-    ctx_pinned,
-    bind_done_s2,
-    bind_ok_s2,
-    bind_snap_s2
+    input clk,
+    input rst_n,
+    input bind_v_s1,
+    input bind_sel_s1,
+    input [WST_GENS-1:0] bind_ctx_hit,
+    input unpin_v_s1,
+    input unpin_sel_s1,
+    input [WST_SLOTS-1:0] unpin_eq_s1,
+    input release_v_s1,
+    input release_sel_s1,
+    input [WST_CTX_W-1:0] alloc_ctx,
+    input [WST_SLOTS-1:0] slot_mapped,
+    input [WST_SLOTS*WST_CTX_W-1:0] slot_ctx,
+    input [WST_GENS*NKR_SNAP_W-1:0] ctx_snap,
+    output [WST_SLOTS-1:0] pin0_set,
+    output [WST_SLOTS-1:0] pin1_set,
+    output [WST_SLOTS-1:0] pin0_clr,
+    output [WST_SLOTS-1:0] pin1_clr,
+    output [WST_PINS-1:0] alloc_pin,
+    output [WST_GENS-1:0] ctx_pinned,
+    output bind_done_s2,
+    output bind_ok_s2,
+    output [NKR_SNAP_W-1:0] bind_snap_s2
 );
 
   `include "nkr_defs.vh"
@@ -41,31 +40,6 @@ module nkr_wst_pin #(
   localparam WST_SLOTS = NKR_WST_SLOTS;
   localparam WST_SLOT_W = NKR_WST_SLOT_W;
   localparam WST_PINS = 2;
-
-  input clk;
-  input rst_n;
-  input bind_v_s1;
-  input bind_sel_s1;
-  input [WST_GENS-1:0] bind_ctx_hit;
-  input unpin_v_s1;
-  input unpin_sel_s1;
-  input [NKR_BUNDLE_W-1:0] unpin_bundle_s1;
-  input release_v_s1;
-  input release_sel_s1;
-  input [WST_CTX_W-1:0] alloc_ctx;
-  input [WST_SLOTS-1:0] slot_mapped;
-  input [WST_SLOTS*WST_CTX_W-1:0] slot_ctx;
-  input [WST_SLOTS*NKR_BUNDLE_W-1:0] slot_bundle;
-  input [WST_GENS*NKR_SNAP_W-1:0] ctx_snap;
-  output [WST_SLOTS-1:0] pin0_set;
-  output [WST_SLOTS-1:0] pin1_set;
-  output [WST_SLOTS-1:0] pin0_clr;
-  output [WST_SLOTS-1:0] pin1_clr;
-  output [WST_PINS-1:0] alloc_pin;
-  output [WST_GENS-1:0] ctx_pinned;
-  output bind_done_s2;
-  output bind_ok_s2;
-  output [NKR_SNAP_W-1:0] bind_snap_s2;
 
   localparam [WST_SLOTS-1:0] WST_SLOTS_ALL = {WST_SLOTS{1'b1}};
   localparam [WST_SLOTS-1:0] WST_SLOTS_NONE = {WST_SLOTS{1'b0}};
@@ -126,10 +100,9 @@ module nkr_wst_pin #(
       .NKR_PRBS    (NKR_PRBS)
   ) u_unpin_cam (
       .ctx_hit    (wst_unpin_ctx_hit),
-      .bundle     (unpin_bundle_s1),
+      .bundle_eq  (unpin_eq_s1),
       .slot_mapped(slot_mapped),
       .slot_ctx   (slot_ctx),
-      .slot_bundle(slot_bundle),
       .match      (wst_unpin_match),
       .hit        (wst_unpin_cam_hit),
       .slot       (wst_unpin_cam_slot)

@@ -6,16 +6,12 @@ module nkr_wst_prio #(
     parameter WIDTH   = 144,
     parameter INDEX_W = 8
 ) (
-    request,
-    found,
-    index
+    input [WIDTH-1:0] request,
+    output found,
+    output [INDEX_W-1:0] index
 );
 
   localparam PAD = 1 << INDEX_W;
-
-  input [WIDTH-1:0] request;
-  output found;
-  output [INDEX_W-1:0] index;
 
   // Parameter check
   generate

@@ -7,16 +7,16 @@ module nkr_wst_scan #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    now,
-    cfg_bundle_timeout,
-    slot_stamp,
-    slot_timeable,
-    slot_freeable,
-    meta_valid,
-    meta_slot,
-    timeout_hit
+    input clk,
+    input rst_n,
+    input [WST_STAMP_W-1:0] now,
+    input [15:0] cfg_bundle_timeout,
+    input [WST_SLOTS*WST_STAMP_W-1:0] slot_stamp,
+    input [WST_SLOTS-1:0] slot_timeable,
+    input [WST_SLOTS-1:0] slot_freeable,
+    input meta_valid,
+    input [WST_SLOT_W-1:0] meta_slot,
+    output [WST_SLOTS-1:0] timeout_hit
 );
 
   `include "nkr_defs.vh"
@@ -25,17 +25,6 @@ module nkr_wst_scan #(
   localparam WST_SLOTS = NKR_WST_SLOTS;
   localparam WST_SLOT_W = NKR_WST_SLOT_W;
   localparam WST_STAMP_W = 17;
-
-  input clk;
-  input rst_n;
-  input [WST_STAMP_W-1:0] now;
-  input [15:0] cfg_bundle_timeout;
-  input [WST_SLOTS*WST_STAMP_W-1:0] slot_stamp;
-  input [WST_SLOTS-1:0] slot_timeable;
-  input [WST_SLOTS-1:0] slot_freeable;
-  input meta_valid;
-  input [WST_SLOT_W-1:0] meta_slot;
-  output [WST_SLOTS-1:0] timeout_hit;
 
   localparam [WST_SLOTS-1:0] WST_SLOT_ONE = 1;
   localparam integer WST_SLOT_LAST_I = WST_SLOTS - 1;

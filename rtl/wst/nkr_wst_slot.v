@@ -7,37 +7,37 @@ module nkr_wst_slot #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    now,
-    alloc_hit,
-    alloc_ctx,
-    alloc_bundle,
-    alloc_pin,
-    done_hit,
-    done_invalid,
-    taken_hit,
-    find_hit,
-    meta_hit,
-    meta_valid,
-    timeout_hit,
-    reader_add,
-    reader_sub,
-    pin_set,
-    pin_clr,
-    ctx_superseded,
-    slot_in_use,
-    slot_mapped,
-    slot_freeable,
-    slot_estimating,
-    slot_pending,
-    slot_timeable,
-    slot_wait_d,
-    slot_valid,
-    slot_invalid,
-    slot_ctx,
-    slot_bundle,
-    slot_stamp
+    input clk,
+    input rst_n,
+    input [WST_STAMP_W-1:0] now,
+    input alloc_hit,
+    input [WST_CTX_W-1:0] alloc_ctx,
+    input [NKR_BUNDLE_W-1:0] alloc_bundle,
+    input [WST_PINS-1:0] alloc_pin,
+    input done_hit,
+    input done_invalid,
+    input taken_hit,
+    input find_hit,
+    input meta_hit,
+    input meta_valid,
+    input timeout_hit,
+    input [WST_PORTS-1:0] reader_add,
+    input [WST_PORTS-1:0] reader_sub,
+    input [WST_PINS-1:0] pin_set,
+    input [WST_PINS-1:0] pin_clr,
+    input [NKR_WST_GENS-1:0] ctx_superseded,
+    output slot_in_use,
+    output slot_mapped,
+    output slot_freeable,
+    output slot_estimating,
+    output slot_pending,
+    output slot_timeable,
+    output slot_wait_d,
+    output slot_valid,
+    output slot_invalid,
+    output [WST_CTX_W-1:0] slot_ctx,
+    output [NKR_BUNDLE_W-1:0] slot_bundle,
+    output [WST_STAMP_W-1:0] slot_stamp
 );
 
   `include "nkr_defs.vh"
@@ -57,38 +57,6 @@ module nkr_wst_slot #(
   localparam [WST_STATE_W-1:0] WST_WAIT_D = 3'd3;
   localparam [WST_STATE_W-1:0] WST_VALID = 3'd4;
   localparam [WST_STATE_W-1:0] WST_INVALID = 3'd5;
-
-  input clk;
-  input rst_n;
-  input [WST_STAMP_W-1:0] now;
-  input alloc_hit;
-  input [WST_CTX_W-1:0] alloc_ctx;
-  input [NKR_BUNDLE_W-1:0] alloc_bundle;
-  input [WST_PINS-1:0] alloc_pin;
-  input done_hit;
-  input done_invalid;
-  input taken_hit;
-  input find_hit;
-  input meta_hit;
-  input meta_valid;
-  input timeout_hit;
-  input [WST_PORTS-1:0] reader_add;
-  input [WST_PORTS-1:0] reader_sub;
-  input [WST_PINS-1:0] pin_set;
-  input [WST_PINS-1:0] pin_clr;
-  input [NKR_WST_GENS-1:0] ctx_superseded;
-  output slot_in_use;
-  output slot_mapped;
-  output slot_freeable;
-  output slot_estimating;
-  output slot_pending;
-  output slot_timeable;
-  output slot_wait_d;
-  output slot_valid;
-  output slot_invalid;
-  output [WST_CTX_W-1:0] slot_ctx;
-  output [NKR_BUNDLE_W-1:0] slot_bundle;
-  output [WST_STAMP_W-1:0] slot_stamp;
 
   reg [WST_STATE_W-1:0] wst_state_q;
   reg [WST_STATE_W-1:0] wst_state_d;

@@ -19,6 +19,7 @@ class che_bundle;
   int          nsc;
   longint      energy;
   bit          est_sat;
+  bit          unset;
   longint      resid;
   int          dof;
   int          last_beat_time;
@@ -45,6 +46,9 @@ module che_bench #(
   `include "nkr_build.vh"
 
   localparam int RE_CYCLES = 4;
+
+  // A table access waits at most for one pilot lookup
+  localparam int ACCESS_WAIT_MAX = 3;
 
   // ==========================================================================
   // Design under test
@@ -229,7 +233,10 @@ module che_bench #(
   // Pilot table model and register port driver
   // ==========================================================================
   logic [31:0] table_model[4096];
+  bit          table_written[4096];
   int          seq_pending;
+  int          seq_req_cycle;
+  int          seq_wait_max;
   int          seq_reads_checked;
   int          seq_after_reset_ack;
 
@@ -251,6 +258,7 @@ module che_bench #(
       if (!seq_pil_req && seq_queue.size() != 0 && rst_n) begin
         automatic seq_op_t op = seq_queue.pop_front();
         seq_pil_req   = 1'b1;
+        seq_req_cycle = cycle;
         seq_pil_we    = op.we;
         seq_pil_addr  = 12'(op.addr);
         seq_pil_wdata = op.wdata;
@@ -260,8 +268,10 @@ module che_bench #(
 
   always @(posedge clk) begin
     if (rst_n && seq_pil_req && che_pil_ack) begin
+      if (cycle - seq_req_cycle > seq_wait_max) seq_wait_max = cycle - seq_req_cycle;
       if (seq_pil_we) begin
-        table_model[seq_pil_addr] = seq_pil_wdata;
+        table_model[seq_pil_addr]   = seq_pil_wdata;
+        table_written[seq_pil_addr] = 1'b1;
       end else begin
         seq_reads_checked++;
         if (che_pil_rdata !== table_model[seq_pil_addr]) begin
@@ -480,6 +490,8 @@ module che_bench #(
   int        bundles_est_sat;
   int        bundles_no_slot;
   int        bundles_bad;
+  int        bundles_unset;
+  longint    resid_max;
   int        expect_est_sat;
   int        bundles_checked;
   int        bundles_valid;
@@ -547,6 +559,7 @@ module che_bench #(
       logic [31:0] p = table_model[model_res[r].sc];
       longint p_i = longint'(signed'(p[15:0]));
       longint p_q = longint'(signed'(p[31:16]));
+      if (!table_written[model_res[r].sc]) b.unset = 1;
       if (model_res[r].framing) b.bad = 1;
       for (int a = 0; a < NKR_ANTENNAS; a++) begin
         longint y_i = longint'(signed'(model_res[r].y[a][15:0]));
@@ -594,9 +607,9 @@ module che_bench #(
       end
     end
     b.energy = energy;
-    b.resid  = (energy - projected) & ((longint'(1) << 48) - 1);
+    b.resid  = energy - projected;
     b.dof    = (b.nsc > cfg_k) ? NKR_ANTENNAS * (b.nsc - cfg_k) : 0;
-    if (b.bad) b.est_sat = 0;
+    if (b.bad || b.unset) b.est_sat = 0;
     done_expect.push_back(b);
     model_open = null;
     model_res.delete();
@@ -654,6 +667,7 @@ module che_bench #(
           model_open.bundle = bundle;
           model_open.snap   = snap;
           model_open.bad    = 0;
+          model_open.unset  = 0;
           model_last_opened = bundle;
           model_any_opened  = 1;
           alloc_expect.push_back(model_open);
@@ -705,7 +719,7 @@ module che_bench #(
         automatic che_bundle b = done_expect.pop_front();
         automatic int key = b.gen * 256 + b.bundle;
         automatic alloc_t answer = alloc_of[key];
-        automatic bit valid = !b.bad && answer.ok;
+        automatic bit valid = !b.bad && !b.unset && answer.ok;
         automatic logic [15:0] flags = '0;
         flags[NKR_BF_INVALID] = !valid;
         flags[NKR_BF_NO_SLOT] = !answer.ok;
@@ -714,6 +728,7 @@ module che_bench #(
         if (flags[NKR_BF_EST_SAT]) bundles_est_sat++;
         if (flags[NKR_BF_NO_SLOT]) bundles_no_slot++;
         if (b.bad) bundles_bad++;
+        if (b.unset) bundles_unset++;
         if (int'(che_done_gen) != b.gen || int'(che_done_bundle) != b.bundle ||
             che_done_snap !== b.snap) begin
           error($sformatf("done gen %h bundle %0d, expected gen %h bundle %0d", che_done_gen,
@@ -726,10 +741,11 @@ module che_bench #(
           if (int'(che_done_slot) != slot) begin
             error($sformatf("bundle %0d slot %0d, expected %0d", b.bundle, che_done_slot, slot));
           end
-          if (che_done_resid !== 48'(b.resid)) begin
-            error($sformatf("bundle %0d residual %h, expected %h", b.bundle, che_done_resid,
-                            48'(b.resid)));
+          if (longint'(signed'(che_done_resid)) != b.resid) begin
+            error($sformatf("bundle %0d residual %0d, expected %0d (%0d-bit port)", b.bundle,
+                            longint'(signed'(che_done_resid)), b.resid, NKR_RESID_W));
           end
+          if (b.resid > resid_max) resid_max = b.resid;
           if (int'(che_done_dof) != b.dof) begin
             error($sformatf("bundle %0d dof %0d, expected %0d", b.bundle, che_done_dof, b.dof));
           end
@@ -760,6 +776,10 @@ module che_bench #(
               if (cycle - beat_time[b.last_beat_time] > latency_done_max) begin
                 latency_done_max = cycle - beat_time[b.last_beat_time];
               end
+              if (cycle - beat_time[b.last_beat_time] != NKR_CHE_DONE_LAT) begin
+                error($sformatf("bundle %0d done %0d cycles after its last beat, expected %0d",
+                                b.bundle, cycle - beat_time[b.last_beat_time], NKR_CHE_DONE_LAT));
+              end
             end
           end
         end else begin
@@ -779,12 +799,14 @@ module che_bench #(
   int est_sat_count;
   int est_sat_errs;
   int framing_errs;
+  int unset_errs;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (che_cnt[NKR_CNT_EST_SAT]) est_sat_count++;
       if (che_err[NKR_ERR_EST_SAT]) est_sat_errs++;
       if (che_err[NKR_ERR_FRAMING]) framing_errs++;
+      if (che_err[NKR_ERR_PILOT_UNSET]) unset_errs++;
     end
   end
 
@@ -805,6 +827,7 @@ module che_bench #(
     slot_writes.delete();
     slot_quad.delete();
     foreach (table_model[i]) table_model[i] = '0;
+    foreach (table_written[i]) table_written[i] = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -852,12 +875,16 @@ module che_bench #(
     #0.5;
     rng = 32'h1234_5678 ^ (seed * 32'h9E37_79B9) ^ NKR_ANTENNAS;
     foreach (table_model[i]) table_model[i] = '0;
+    foreach (table_written[i]) table_written[i] = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
-    // Access in the first cycle after reset; answered once the clear ends
+    // Access in the first cycle after reset, an unwritten entry reads zero
     seq_access(1'b0, 77, 32'h0);
     seq_wait();
+    if (seq_wait_max > ACCESS_WAIT_MAX) begin
+      error($sformatf("first table access after reset took %0d cycles", seq_wait_max));
+    end
     load_pilots(0, 12 * NKR_PRBS);
 
     if (NKR_ANTENNAS == 64) begin
@@ -936,6 +963,27 @@ module che_bench #(
       load_pilots(0, 12 * 60);
       pilot_symbol(1, 12, 2, -1, 0, -1, 0);
       run_case("reset in traffic");
+
+      // Entries from PRB 60 on are not written since the reset, so those
+      // bundles and the one across the edge are invalid
+      set_cfg(16, 4, 2, 4, 55, 12);
+      pilot_symbol(1, 13, 2, -1, 0, -1, 0);
+      run_case("unwritten pilot entries");
+      if (bundles_unset == 0 || unset_errs != bundles_unset) begin
+        error($sformatf("PILOT_UNSET raised %0d times for %0d bundles", unset_errs,
+                        bundles_unset));
+      end
+
+      // Full-scale input on every antenna, with a 7-PRB last bundle
+      load_pilots(0, 12 * NKR_PRBS);
+      for (int a = 0; a < NKR_ANTENNAS; a++) antenna_profile[a] = 2;
+      set_cfg(1, 2, 4, 1, 100, 11);
+      pilot_symbol(1, 14, 2, -1, 0, -1, 0);
+      run_case("full-scale 7-PRB bundle");
+      normal_profile();
+      if (resid_max < (longint'(1) << 47)) begin
+        error($sformatf("largest residual %0d does not exceed 2^47", resid_max));
+      end
     end else begin
       // Reduced bench: one RE a beat every four cycles
       set_cfg(16, 4, 2, 4, 0, 40);
@@ -953,7 +1001,13 @@ module che_bench #(
     $display("%s: %0d bundles, %0d valid, %0d table reads, latency first row %0d, last row %0d",
              NAME, bundles_checked, bundles_valid, seq_reads_checked, latency_first_max,
              latency_last_max);
-    $display("%s: last pilot beat to che_done %0d cycles", NAME, latency_done_max);
+    $display("%s: last pilot beat to che_done %0d cycles, table access wait %0d cycles", NAME,
+             latency_done_max, seq_wait_max);
+    $display("%s: largest residual %0d, %0d bundles with unwritten pilots", NAME, resid_max,
+             bundles_unset);
+    if (seq_wait_max > ACCESS_WAIT_MAX) begin
+      error($sformatf("a table access waited %0d cycles", seq_wait_max));
+    end
     $display("%s: %0d with EST_SAT, %0d without a slot, %0d truncated or malformed", NAME,
              bundles_est_sat, bundles_no_slot, bundles_bad);
     if (est_sat_count != bundles_est_sat || est_sat_errs != bundles_est_sat) begin

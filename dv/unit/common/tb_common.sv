@@ -400,8 +400,9 @@ module tb_common;
   // RAMs and FIFOs
   // ==========================================================================
   logic       start = 1'b0;
+  logic       ram_rst_n = 1'b1;
   logic [5:0] done;
-  int         part_errors  [6];
+  int         part_errors      [6];
 
   tb_ram_sp_check #(
       .WIDTH (36),
@@ -411,6 +412,7 @@ module tb_common;
       .NAME  ("ram_sp")
   ) u_ram_sp (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[0]),
       .errors(part_errors[0])
@@ -424,6 +426,7 @@ module tb_common;
       .NAME  ("ram_1r1w")
   ) u_ram_1r1w (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[1]),
       .errors(part_errors[1])
@@ -489,11 +492,13 @@ module tb_common;
   // Sequence
   // ==========================================================================
   initial begin
+    #1 ram_rst_n = 1'b0;
     test_crc();
     test_lzc();
     test_roms();
     test_sync();
 
+    ram_rst_n = 1'b1;
     start = 1'b1;
     fork
       wait (&done);

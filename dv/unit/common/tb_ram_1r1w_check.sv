@@ -12,6 +12,7 @@ module tb_ram_1r1w_check #(
     parameter string       NAME   = "ram_1r1w"
 ) (
     input  logic clk,
+    input  logic rst_n,
     input  logic start,
     output logic done,
     output int   errors
@@ -31,6 +32,7 @@ module tb_ram_1r1w_check #(
       .MACRO (MACRO)
   ) u_dut (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),

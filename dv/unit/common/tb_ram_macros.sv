@@ -14,8 +14,9 @@ module tb_ram_macros;
   end
 
   logic             start = 1'b0;
+  logic             ram_rst_n = 1'b1;
   logic [PARTS-1:0] done;
-  int               part_errors  [PARTS];
+  int               part_errors      [PARTS];
 
   // ==========================================================================
   // Single port, every fakeram7 macro, tiled in width and depth
@@ -29,6 +30,7 @@ module tb_ram_macros;
       .NAME  ("ram_sp_600x600_auto")
   ) u_sp_auto (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[0]),
       .errors(part_errors[0])
@@ -43,6 +45,7 @@ module tb_ram_macros;
       .NAME  ("ram_sp_256x256")
   ) u_sp_256x256 (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[1]),
       .errors(part_errors[1])
@@ -57,6 +60,7 @@ module tb_ram_macros;
       .NAME  ("ram_sp_64x256")
   ) u_sp_64x256 (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[2]),
       .errors(part_errors[2])
@@ -71,6 +75,7 @@ module tb_ram_macros;
       .NAME  ("ram_sp_2048x39")
   ) u_sp_2048x39 (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[3]),
       .errors(part_errors[3])
@@ -85,6 +90,7 @@ module tb_ram_macros;
       .NAME  ("ram_sp_256x32")
   ) u_sp_256x32 (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[4]),
       .errors(part_errors[4])
@@ -99,6 +105,7 @@ module tb_ram_macros;
       .NAME  ("ram_sp_256x34")
   ) u_sp_256x34 (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[5]),
       .errors(part_errors[5])
@@ -113,6 +120,7 @@ module tb_ram_macros;
       .NAME  ("ram_sp_128x64")
   ) u_sp_128x64 (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[6]),
       .errors(part_errors[6])
@@ -130,6 +138,7 @@ module tb_ram_macros;
       .NAME  ("ram_1r1w_600x600_auto")
   ) u_1r1w_auto (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[7]),
       .errors(part_errors[7])
@@ -144,6 +153,7 @@ module tb_ram_macros;
       .NAME  ("ram_1r1w_64x64")
   ) u_1r1w_64x64 (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[8]),
       .errors(part_errors[8])
@@ -158,6 +168,7 @@ module tb_ram_macros;
       .NAME  ("ram_1r1w_32x46")
   ) u_1r1w_32x46 (
       .clk   (clk),
+      .rst_n (ram_rst_n),
       .start (start),
       .done  (done[9]),
       .errors(part_errors[9])
@@ -212,7 +223,50 @@ module tb_ram_macros;
       errors++;
     end
 
-    #20 start = 1'b1;
+    // Control flops of the macro path are reset
+    #1 ram_rst_n = 1'b0;
+    #1;
+    if (u_sp_auto.u_dut.g_macro.ram_read_s1 !== 1'b0) begin
+      $display("ERROR u_sp_auto: read valid not cleared by reset");
+      errors++;
+    end
+    if (u_sp_256x256.u_dut.g_macro.ram_read_s1 !== 1'b0) begin
+      $display("ERROR u_sp_256x256: read valid not cleared by reset");
+      errors++;
+    end
+    if (u_sp_64x256.u_dut.g_macro.ram_read_s1 !== 1'b0) begin
+      $display("ERROR u_sp_64x256: read valid not cleared by reset");
+      errors++;
+    end
+    if (u_sp_2048x39.u_dut.g_macro.ram_read_s1 !== 1'b0) begin
+      $display("ERROR u_sp_2048x39: read valid not cleared by reset");
+      errors++;
+    end
+    if (u_sp_256x32.u_dut.g_macro.ram_read_s1 !== 1'b0) begin
+      $display("ERROR u_sp_256x32: read valid not cleared by reset");
+      errors++;
+    end
+    if (u_sp_256x34.u_dut.g_macro.ram_read_s1 !== 1'b0) begin
+      $display("ERROR u_sp_256x34: read valid not cleared by reset");
+      errors++;
+    end
+    if (u_sp_128x64.u_dut.g_macro.ram_read_s1 !== 1'b0) begin
+      $display("ERROR u_sp_128x64: read valid not cleared by reset");
+      errors++;
+    end
+    if (u_1r1w_auto.u_dut.g_macro.ram_wr_en_s1 !== 1'b0 ||
+        u_1r1w_auto.u_dut.g_macro.ram_from_macro_s1 !== 1'b0) begin
+      $display("ERROR u_1r1w_auto: write or read valid not cleared by reset");
+      errors++;
+    end
+    if (u_1r1w_64x64.u_dut.g_macro.ram_wr_en_s1 !== 1'b0 ||
+        u_1r1w_64x64.u_dut.g_macro.ram_from_macro_s1 !== 1'b0) begin
+      $display("ERROR u_1r1w_64x64: write or read valid not cleared by reset");
+      errors++;
+    end
+
+    #18 ram_rst_n = 1'b1;
+    start = 1'b1;
     fork
       wait (&done);
       #10_000_000;

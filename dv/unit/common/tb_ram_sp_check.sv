@@ -12,6 +12,7 @@ module tb_ram_sp_check #(
     parameter string       NAME   = "ram_sp"
 ) (
     input  logic clk,
+    input  logic rst_n,
     input  logic start,
     output logic done,
     output int   errors
@@ -30,6 +31,7 @@ module tb_ram_sp_check #(
       .MACRO (MACRO)
   ) u_dut (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (en),
       .we   (we),
       .addr (addr),

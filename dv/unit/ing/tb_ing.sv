@@ -175,7 +175,8 @@ module ing_bench #(
   logic [1:0]  sched[20][14];
   logic [43:0] slot_snap[int];
   logic [3:0]  slot_gref[int];
-  int          slot_starts_seen[$];
+  int          slot_expect[$];
+  int          slot_starts;
 
   assign seq_sched_class = sched[ing_sched_slot][ing_sched_symbol];
 
@@ -183,10 +184,22 @@ module ing_bench #(
   always @(posedge clk) begin
     if (rst_n && ing_slot_start) begin
       automatic int key = int'(ing_slot_sfn) * 32 + int'(ing_slot_slot);
-      slot_starts_seen.push_back(key);
+      slot_starts++;
       if (slot_snap.exists(key)) begin
         cfg_snap     <= slot_snap[key];
         cfg_gain_ref <= slot_gref[key];
+      end
+
+      // Exactly one start for every slot change of the stimulus
+      if (slot_expect.size() == 0) begin
+        error($sformatf("slot start of sfn %0d slot %0d not expected", ing_slot_sfn,
+                        ing_slot_slot));
+      end else if (slot_expect[0] != key) begin
+        error($sformatf("slot start of sfn %0d slot %0d, expected sfn %0d slot %0d", ing_slot_sfn,
+                        ing_slot_slot, slot_expect[0] / 32, slot_expect[0] % 32));
+        void'(slot_expect.pop_front());
+      end else begin
+        void'(slot_expect.pop_front());
       end
     end
   end
@@ -273,13 +286,11 @@ module ing_bench #(
   longint pwr_expect_sum[$];
   longint pwr_expect_count[$];
   int     pwr_expect_tag[$];
-  int     slot_expect[$];
   int     sat_expect[];
   int     sat_seen[];
   int     expect_re_in;
   int     expect_framing;
   int     expect_in_sat;
-  int     expect_slot_starts;
 
   // One framed RE: beats of the input, padded to NKR_BEATS, with its gains
   function automatic void model_re(logic [30:0] tag, logic [511:0] data[], logic [63:0] gain[],
@@ -371,12 +382,14 @@ module ing_bench #(
   } in_beat_t;
 
   in_beat_t in_queue[$];
+  in_beat_t offered;
   int       lost_sent;
   bit       in_mid_re;
   int       first_seen[logic [30:0]];
   int       pil_latency_max;
   int       dat_latency_max;
   int       amplitude;
+  bit       edge_samples;
   int       gain_low;
   int       gain_high;
 
@@ -392,10 +405,39 @@ module ing_bench #(
           ul_in_tdata  = beat.data;
           ul_in_tuser  = beat.user;
           ul_in_tlast  = beat.last;
+          offered      = beat;
           if (beat.valid && !in_mid_re) first_seen[beat.user[30:0]] = cycle;
           if (beat.valid) in_mid_re = !beat.last;
         end
       end
+    end
+  end
+
+  // Input as taken at the clock edge
+  bit          in_open;
+  logic [30:0] in_tag;
+  int          in_run;
+  int          in_run_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_open <= 0;
+      in_run  <= 0;
+    end else if (ul_in_tvalid && ul_in_tready) begin
+      if (ul_in_tdata !== offered.data || ul_in_tuser !== offered.user ||
+          ul_in_tlast !== offered.last) begin
+        error($sformatf("input beat of tag %h taken as tag %h", offered.user[30:0],
+                        ul_in_tuser[30:0]));
+      end
+      if (in_open && ul_in_tuser[30:0] !== in_tag) begin
+        error($sformatf("tag %h changes to %h inside an RE", in_tag, ul_in_tuser[30:0]));
+      end
+      in_open <= !ul_in_tlast;
+      in_tag  <= ul_in_tuser[30:0];
+      in_run  <= in_run + 1;
+      if (in_run + 1 > in_run_max) in_run_max = in_run + 1;
+    end else begin
+      in_run <= 0;
     end
   end
 
@@ -407,8 +449,8 @@ module ing_bench #(
 
   function automatic logic [15:0] random_component();
     int choice = int'(next_random() % 64);
-    if (choice == 0) return 16'h8000;
-    if (choice == 1) return 16'h7FFF;
+    if (edge_samples && choice == 0) return 16'h8000;
+    if (edge_samples && choice == 1) return 16'h7FFF;
     return 16'(random_range(-amplitude, amplitude));
   endfunction
 
@@ -472,6 +514,11 @@ module ing_bench #(
     end
   endtask
 
+  // Contiguous subcarriers with no idle cycle between REs
+  task automatic send_burst(int sfn, int slot, int symbol, int first_sc, int res);
+    for (int n = 0; n < res; n++) send_re(sfn, slot, symbol, first_sc + n, 0, NKR_BEATS, 0);
+  endtask
+
   task automatic set_slot(int sfn, int slot, logic [43:0] snap, int gref);
     automatic int key = sfn * 32 + slot;
     slot_snap[key] = snap;
@@ -512,6 +559,12 @@ module ing_bench #(
           if (b == 0 && first_seen.exists(re.tag) && cycle - first_seen[re.tag] > pil_latency_max)
             begin
             pil_latency_max = cycle - first_seen[re.tag];
+          end
+          // The bundle timeout counts on a fixed pilot path
+          if (b == 0 && first_seen.exists(re.tag) && cycle - first_seen[re.tag] != NKR_ING_PIL_LAT)
+            begin
+            error($sformatf("pilot beat of sc %0d after %0d cycles, expected %0d", re.sc,
+                            cycle - first_seen[re.tag], NKR_ING_PIL_LAT));
           end
           if (ing_pil_data !== re.beat[b] || int'(ing_pil_beat) != b ||
               ing_pil_last != (b == NKR_BEATS - 1) || ing_pil_tag !== re.tag ||
@@ -631,6 +684,8 @@ module ing_bench #(
   task automatic check_counts(string label);
     if (pil_expect.size() != 0) error($sformatf("%s: %0d pilot REs missing", label,
                                                pil_expect.size()));
+    if (slot_expect.size() != 0) error($sformatf("%s: %0d slot starts missing", label,
+                                                slot_expect.size()));
     if (dat_expect.size() != 0 && ready_percent != 0) begin
       dat_dropped += dat_expect.size();
       dat_expect.delete();
@@ -648,6 +703,7 @@ module ing_bench #(
     pwr_expect_sum.delete();
     pwr_expect_count.delete();
     pwr_expect_tag.delete();
+    slot_expect.delete();
     in_queue.delete();
   endtask
 
@@ -656,6 +712,7 @@ module ing_bench #(
     errors        = 0;
     cycle         = 0;
     amplitude     = 3000;
+    edge_samples  = 1;
     gain_low      = 2;
     gain_high     = 9;
     ready_percent = 90;
@@ -782,6 +839,43 @@ module ing_bench #(
     drain();
     check_counts("reset in traffic");
 
+    // Pilot and two data symbols in one burst at line rate, with TVALID high
+    // throughout and no sample saturated
+    begin
+      automatic int framing_before = count_framing;
+      automatic int in_sat_before = count_in_sat;
+      automatic int starts_before = slot_starts;
+      automatic int res = 48;
+      automatic int run = (NKR_BEATS >= RE_CYCLES) ? 3 * res * NKR_BEATS : NKR_BEATS;
+      set_slot(2, 4, make_snap(16, 4, 2, 4, 40, 4), 4);
+      edge_samples = 0;
+      gain_low     = 2;
+      gain_high    = 6;
+      in_run_max   = 0;
+      send_burst(2, 4, 2, 480, res);
+      send_burst(2, 4, 3, 480, res);
+      send_burst(2, 4, 4, 480, res);
+      idle(1);
+      send_burst(2, 4, 9, 480, res);
+      send_burst(2, 4, 10, 480, res);
+      drain();
+      edge_samples = 1;
+      gain_high    = 9;
+      if (in_run_max != run) begin
+        error($sformatf("longest input burst %0d beats, expected %0d", in_run_max, run));
+      end
+      if (count_framing != framing_before) begin
+        error($sformatf("%0d FRAMING events at line rate", count_framing - framing_before));
+      end
+      if (count_in_sat != in_sat_before) begin
+        error($sformatf("%0d IN_SAT events at line rate", count_in_sat - in_sat_before));
+      end
+      if (slot_starts != starts_before + 1) begin
+        error($sformatf("%0d slot starts at line rate, expected 1", slot_starts - starts_before));
+      end
+      check_counts("line rate burst");
+    end
+
     // Totals since the reset
     foreach (sat_expect[a]) begin
       if (sat_seen[a] != sat_expect[a]) begin
@@ -804,6 +898,7 @@ module ing_bench #(
              NAME, pil_checked, dat_checked, pwr_checked, sym_starts, overflow_seen);
     $display("%s: %0d REs lost to padding, first beat to pilot output %0d cycles", NAME,
              lost_sent, pil_latency_max);
+    $display("%s: %0d slot starts, longest input burst %0d beats", NAME, slot_starts, in_run_max);
     $display("%s: first beat to data output %0d cycles with mac always ready", NAME,
              dat_latency_max);
     finished = 1;

@@ -21,7 +21,8 @@ NKR_STATIC_ASSERT(NKR_REG_ACTIVE(NKR_REG_CFG_MTO) == 0x0138u, "ACTIVE copy of CF
 NKR_STATIC_ASSERT(NKR_REG_CNT(NKR_CNT_UL_OVF) == 0x00A0u, "UL_OVF counter address");
 NKR_STATIC_ASSERT(NKR_REG_SCHED(19) == 0x044Cu, "last schedule slot");
 NKR_STATIC_ASSERT(NKR_REG_PILOT(4095) == 0x7FFCu, "last pilot entry");
-NKR_STATIC_ASSERT(NKR_ERR_BIT(NKR_ERR_CFG_MISM) == 0x00200000u, "last error bit");
+NKR_STATIC_ASSERT(NKR_ERR_BIT(NKR_ERR_PILOT_UNSET) == 0x00800000u, "last error bit");
+NKR_STATIC_ASSERT((NKR_ERR_MASK >> NKR_ERR_PILOT_UNSET) == 1u, "mask ends at the last bit");
 NKR_STATIC_ASSERT((NKR_ERR_MASK & NKR_ERR_BIT(NKR_ERR_COMMIT)) != 0u, "COMMIT inside the mask");
 NKR_STATIC_ASSERT(NKR_SCHED_MASK(13) == 0x0C000000u, "symbol 13 class field");
 
@@ -97,6 +98,8 @@ static const struct nkr_named_value nkr_values[] = {
     {"NKR_ERR_NO_WEIGHTS", NKR_ERR_NO_WEIGHTS},
     {"NKR_ERR_COMMIT", NKR_ERR_COMMIT},
     {"NKR_ERR_CFG_MISM", NKR_ERR_CFG_MISM},
+    {"NKR_ERR_CFG_LATE", NKR_ERR_CFG_LATE},
+    {"NKR_ERR_PILOT_UNSET", NKR_ERR_PILOT_UNSET},
     {"NKR_CNT_UL_RE_IN", NKR_CNT_UL_RE_IN},
     {"NKR_CNT_UL_RE_OUT", NKR_CNT_UL_RE_OUT},
     {"NKR_CNT_UL_RE_FLAG", NKR_CNT_UL_RE_FLAG},
@@ -141,6 +144,10 @@ NKR_EXPORT long long nkr_regs_value(const char *name) {
 NKR_EXPORT unsigned nkr_regs_bundle(unsigned p, unsigned l, unsigned zf, unsigned f) {
   return ((p << NKR_CFG_P_SHIFT) & NKR_CFG_P_MASK) | ((l << NKR_CFG_L_SHIFT) & NKR_CFG_L_MASK) |
          ((zf << NKR_CFG_ZF_SHIFT) & NKR_CFG_ZF_MASK) | ((f << NKR_CFG_F_SHIFT) & NKR_CFG_F_MASK);
+}
+
+NKR_EXPORT unsigned nkr_regs_scale(unsigned sum_hi, unsigned sum_lo, unsigned count) {
+  return nkr_estimate_scale(((unsigned long long)sum_hi << 32) | sum_lo, count);
 }
 
 NKR_EXPORT unsigned nkr_regs_prb(unsigned first, unsigned count) {

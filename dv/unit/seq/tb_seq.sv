@@ -22,6 +22,11 @@ module tb_seq;
     int unsigned zf,
     int unsigned f
   );
+  import "DPI-C" function int unsigned nkr_regs_scale(
+    int unsigned sum_hi,
+    int unsigned sum_lo,
+    int unsigned count
+  );
   import "DPI-C" function int unsigned nkr_regs_prb(
     int unsigned first,
     int unsigned count
@@ -233,7 +238,7 @@ module tb_seq;
   // Register map model
   // ==========================================================================
   localparam int CFG_REGS = 11;
-  localparam int ERR_BITS = 22;
+  localparam int ERR_BITS = 24;
   localparam bit [31:0] ERR_ALL = (32'd1 << ERR_BITS) - 1;
 
   // Field masks of CFG_LAYERS to CFG_MTO, from the interface datasheet
@@ -258,6 +263,9 @@ module tb_seq;
   bit [9:0] exp_target_sfn;
   bit [4:0] exp_target_slot;
   bit exp_armed;
+  bit exp_cur_valid;
+  bit [9:0] exp_cur_sfn;
+  bit [4:0] exp_cur_slot;
   bit [27:0] exp_sched[NKR_SLOTS];
   bit [31:0] exp_err;
   bit [31:0] exp_irq_en;
@@ -276,7 +284,7 @@ module tb_seq;
         0,
         32'h0400,
         32'h0010,
-        32'h0200,
+        32'h4000,
         0,
         4096,
         4096,
@@ -288,6 +296,7 @@ module tb_seq;
     exp_target_sfn = 0;
     exp_target_slot = 0;
     exp_armed = 0;
+    exp_cur_valid = 0;
     foreach (exp_sched[s]) exp_sched[s] = 0;
     exp_err = 0;
     exp_irq_en = 0;
@@ -322,7 +331,7 @@ module tb_seq;
     int bundles;
     if (p != 1 && p != 2 && p != 4) return 0;
     if (l != 2 && l != 4) return 0;
-    if (f < 2 || f > 6) return 0;
+    if (f < 1 || f > 6) return 0;
     if (count < 1 || first + count > NKR_PRBS) return 0;
     min_pc = (p < count) ? p : count;
     if (k < 1 || k > NKR_LAYERS || k > 12 * min_pc) return 0;
@@ -352,13 +361,26 @@ module tb_seq;
   longint apb_transfers = 0;
   longint apb_cycles = 0;
 
+  // Transfer time bound of the interface datasheet, from the setup phase to
+  // the edge that samples PREADY, with the core out of reset throughout
+  localparam int APB_BOUND_PCLK = 10;
+  localparam int APB_BOUND_CLK = 24;
+  realtime pclk_period;
+  realtime apb_time_max = 0;
+  real apb_bound_use_max = 0.0;
+  longint apb_timed = 0;
+
   task automatic apb_xfer(input bit write, input bit [15:0] address, input bit [31:0] wdata,
                           output bit [31:0] rdata, output bit slverr, output bit aborted);
     int waited = 0;
+    realtime start_time;
+    bit core_up_throughout;
     aborted = 0;
     slverr  = 0;
     rdata   = 0;
     @(posedge pclk);
+    start_time = $realtime;
+    core_up_throughout = rst_n === 1'b1;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -373,9 +395,21 @@ module tb_seq;
         aborted = 1;
         break;
       end
+      if (rst_n !== 1'b1) core_up_throughout = 0;
       if (pready) begin
+        realtime elapsed = $realtime - start_time;
+        realtime bound = APB_BOUND_PCLK * pclk_period + APB_BOUND_CLK * 2.035ns;
         rdata  = prdata;
         slverr = pslverr;
+        if (core_up_throughout && !che_stall) begin
+          apb_timed++;
+          if (elapsed > apb_time_max) apb_time_max = elapsed;
+          if (elapsed / bound > apb_bound_use_max) apb_bound_use_max = elapsed / bound;
+          if (elapsed > bound) begin
+            error($sformatf("APB transfer to 0x%04h took %0.1f ns, bound %0.1f ns", address,
+                            elapsed / 1ns, bound / 1ns));
+          end
+        end
         break;
       end
       if (waited > apb_timeout) begin
@@ -508,6 +542,9 @@ module tb_seq;
     ing_slot_slot  = slot;
     @(negedge clk);
     ing_slot_start = 1'b0;
+    exp_cur_valid  = 1;
+    exp_cur_sfn    = sfn;
+    exp_cur_slot   = slot;
   endtask
 
   // Expected effect of a slot start on the model
@@ -597,6 +634,9 @@ module tb_seq;
             ing_slot_start = 1'b1;
             ing_slot_sfn   = collide_sfn;
             ing_slot_slot  = collide_slot;
+            exp_cur_valid  = 1;
+            exp_cur_sfn    = collide_sfn;
+            exp_cur_slot   = collide_slot;
           end
           default: begin
             ing_pwr_valid = 1'b1;
@@ -764,7 +804,9 @@ module tb_seq;
         "DL_SAT",
         "NO_WEIGHTS",
         "COMMIT",
-        "CFG_MISM"
+        "CFG_MISM",
+        "CFG_LATE",
+        "PILOT_UNSET"
     };
     longint err_defs[$] = '{
         NKR_ERR_FRAMING,
@@ -788,7 +830,9 @@ module tb_seq;
         NKR_ERR_DL_SAT,
         NKR_ERR_NO_WEIGHTS,
         NKR_ERR_COMMIT,
-        NKR_ERR_CFG_MISM
+        NKR_ERR_CFG_MISM,
+        NKR_ERR_CFG_LATE,
+        NKR_ERR_PILOT_UNSET
     };
     string cnt_names[$] = '{
         "UL_RE_IN",
@@ -843,6 +887,18 @@ module tb_seq;
     check_value("header bundle fields", nkr_regs_bundle(4, 2, 1, 6), 32'h0601_0204);
     check_value("header PRB fields", nkr_regs_prb(17, 100), 32'h0064_0011);
     check_value("header COMMIT fields", nkr_regs_commit(1023, 19, 1), 32'h8000_4FFF);
+
+    // Estimate scale rule at the edges of each F, sums of 1,000 samples
+    check_value("F at -6 dBFS", nkr_regs_scale(0, 32'd268_400_000, 1), 1);
+    check_value("F just above 2^26", nkr_regs_scale(15, 32'hA000_03E8, 1000), 1);
+    check_value("F at 2^26", nkr_regs_scale(15, 32'hA000_0000, 1000), 2);
+    check_value("F at 2^24", nkr_regs_scale(3, 32'hE800_0000, 1000), 3);
+    check_value("F at 2^22", nkr_regs_scale(0, 32'hFA00_0000, 1000), 4);
+    check_value("F at 2^20", nkr_regs_scale(0, 32'h3E80_0000, 1000), 5);
+    check_value("F just above 2^18", nkr_regs_scale(0, 32'h0FA0_0001, 1000), 5);
+    check_value("F at 2^18", nkr_regs_scale(0, 32'h0FA0_0000, 1000), 6);
+    check_value("F at -42 dBFS", nkr_regs_scale(0, 32'd68_000, 1), 6);
+    check_value("F of an empty symbol", nkr_regs_scale(0, 0, 0), 6);
   endtask
 
   // Reset values, read and write of every register, unused bits, RO and
@@ -1198,7 +1254,7 @@ module tb_seq;
     int p_values[3] = '{1, 2, 4};
     p = p_values[pick(3)];
     l = pick(2) ? 4 : 2;
-    f = 2 + pick(5);
+    f = 1 + pick(6);
     count = 1 + pick(NKR_PRBS);
     if (count / p > NKR_PRBS / 2) count = p * (NKR_PRBS / 2);
     first = pick(NKR_PRBS - count + 1);
@@ -1217,7 +1273,7 @@ module tb_seq;
         end
         3: l = (pick(2) == 0) ? 1 + 2 * pick(4) : 0;
         4: p = (pick(2) == 0) ? 3 : 5 + pick(3);
-        5: f = (pick(2) == 0) ? pick(2) : 7;
+        5: f = (pick(2) == 0) ? 0 : 7;
         6: count = 0;
         7: first = NKR_PRBS - count + 1 + pick(511 - NKR_PRBS);
         default: begin
@@ -1234,11 +1290,14 @@ module tb_seq;
     for (int i = 4; i < CFG_REGS; i++) set[i] = next_random() & cfg_masks[i];
   endfunction
 
+  // A target equal to the slot in progress is refused with CFG_LATE
   task automatic arm(bit [9:0] sfn, bit [4:0] slot, bit armed = 1);
+    bit late = armed && exp_cur_valid && sfn == exp_cur_sfn && slot == exp_cur_slot;
     apb_write(16'h003C, nkr_regs_commit(sfn, slot, armed) | (next_random() & 32'h7FFF_8000));
     exp_target_sfn  = sfn;
     exp_target_slot = slot;
-    exp_armed       = armed;
+    exp_armed       = armed && !late;
+    if (late) exp_err[NKR_ERR_CFG_LATE] = 1;
   endtask
 
   task automatic test_commit();
@@ -1257,6 +1316,7 @@ module tb_seq;
       legal_count += legal;
       sfn  = 10'(pick(1024));
       slot = 5'(pick(NKR_SLOTS));
+      if (exp_cur_valid && sfn == exp_cur_sfn && slot == exp_cur_slot) slot = 5'((slot + 1) % 20);
       arm(sfn, slot);
       apb_check(16'h0040, {23'd0, 1'b1, 4'd0, lnk_link_up}, "STATUS armed");
 
@@ -1326,6 +1386,43 @@ module tb_seq;
     slot_start(10'd301, 5'd2);
     model_slot_start(10'd301, 5'd2);
     check_all_registers("after the re-armed commit");
+    apb_write(16'h0044, exp_err);
+    exp_err = 0;
+
+    // Target equal to the slot in progress: refused, nothing is armed
+    random_set(set, 1);
+    write_set(set);
+    arm(10'd301, 5'd2);
+    if (exp_armed || !exp_err[NKR_ERR_CFG_LATE]) error("testbench: late target not modelled");
+    check_all_registers("after a late COMMIT write");
+    slot_start(10'd301, 5'd3);
+    model_slot_start(10'd301, 5'd3);
+    slot_start(10'd301, 5'd2);
+    model_slot_start(10'd301, 5'd2);
+    check_all_registers("after the late target came round");
+
+    // The next target after a late write arms and commits as before
+    arm(10'd302, 5'd0);
+    slot_start(10'd302, 5'd0);
+    model_slot_start(10'd302, 5'd0);
+    check_all_registers("after a commit that follows a late write");
+    apb_write(16'h0044, exp_err);
+    exp_err = 0;
+
+    // COMMIT write in the cycle of its own target's slot start: late
+    random_set(set, 1);
+    write_set(set);
+    collide_mode = 4;
+    collide_sfn  = 10'd400;
+    collide_slot = 5'd7;
+    collide_addr = 16'h003C;
+    apb_write(16'h003C, nkr_regs_commit(400, 7, 1));
+    wait_collision();
+    exp_target_sfn  = 10'd400;
+    exp_target_slot = 5'd7;
+    exp_armed       = 0;
+    exp_err[NKR_ERR_CFG_LATE] = 1;
+    check_all_registers("after a COMMIT write in its own slot start");
     apb_write(16'h0044, exp_err);
     exp_err = 0;
   endtask
@@ -1425,6 +1522,19 @@ module tb_seq;
     check_value("first read after the core reset, PSLVERR", slverr, 0);
     check_value("first read after the core reset, ID", rdata, 32'h4E4B_5231);
     check_all_registers("after a core reset");
+
+    // First pilot table access after a core reset, within the same bound
+    che_max_delay = 2;
+    core_rst_raw_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    core_rst_raw_n = 1'b1;
+    @(posedge rst_n);
+    apb_xfer(1, 16'h4000 + 16'(4 * 29), 32'h0246_8ACE, rdata, slverr, aborted);
+    check_value("first pilot write after the core reset, PSLVERR", slverr, 0);
+    che_max_delay = 6;
+    model_reset();
+    lnk_link_up = 4'b0101;
 
     // A transfer racing the start of a core reset completes either way
     repeat (4) begin
@@ -1540,6 +1650,7 @@ module tb_seq;
     rng = 32'h9E37_79B9 ^ (seed * 32'h0100_0193);
     if (rng == 0) rng = 1;
     pclk_choice = 1 + (seed - 1) % 3;
+    pclk_period = pclk_periods[pclk_choice-1] * 1ns;
     $display("tb_seq: seed %0d, clk 2.035 ns, pclk %0.2f ns", seed, pclk_periods[pclk_choice-1]);
 
     model_reset();
@@ -1566,6 +1677,8 @@ module tb_seq;
 
     $display("tb_seq: %0d APB transfers, %0.1f pclk cycles each on average, %0d table accesses",
              apb_transfers, real'(apb_cycles) / apb_transfers, che_accesses);
+    $display("tb_seq: %0d transfers timed, longest %0.1f ns, %0.0f%% of the bound", apb_timed,
+             apb_time_max / 1ns, 100.0 * apb_bound_use_max);
     if (errors == 0) begin
       $display("PASS tb_seq");
     end else begin

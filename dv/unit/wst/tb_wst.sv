@@ -262,12 +262,8 @@ module tb_wst #(
   typedef struct {
     bit          live;
     bit          superseded;
-    bit          stale;
     int          gen;
     logic [43:0] snap;
-    int          stamp;
-    int          elapsed_s1;
-    bit          touched_s1;
     bit          alloc[BUNDLES];
     bit          failed[BUNDLES];
   } mctx_t;
@@ -393,12 +389,8 @@ module tb_wst #(
     for (int c = 0; c < GENS; c++) begin
       m_ctx[c].live       = 0;
       m_ctx[c].superseded = 0;
-      m_ctx[c].stale      = 0;
       m_ctx[c].gen        = 0;
       m_ctx[c].snap       = '0;
-      m_ctx[c].stamp      = 0;
-      m_ctx[c].elapsed_s1 = 0;
-      m_ctx[c].touched_s1 = 0;
       for (int b = 0; b < BUNDLES; b++) begin
         m_ctx[c].alloc[b]  = 0;
         m_ctx[c].failed[b] = 0;
@@ -621,10 +613,9 @@ module tb_wst #(
         status = int'(NKR_LD_INVALID);
       end else if ((inr && m_ctx[c].alloc[m_in.ld_bundle[p]]) || m_ctx[c].superseded) begin
         status = int'(NKR_LD_MISMATCH);
-      end else if (m_ctx[c].stale) begin
-        status = int'(NKR_LD_INVALID);
       end else begin
-        status = int'(NKR_LD_WAIT);
+        // Never allocated by a generation whose pilot symbol has ended
+        status = int'(NKR_LD_INVALID);
       end
       e_ld_done[p]   = m_in.ld_v[p];
       e_ld_status[p] = status;
@@ -722,7 +713,10 @@ module tb_wst #(
         end else if (taken_hit == s) begin
           m_slot[s].gram_pend = 0;
         end
-        if (done_hit == s && m_slot[s].state == S_ESTIMATING) m_slot[s].stamp = m_cycle;
+        // The timeout counts from the bundle's last pilot beat at ul_in
+        if (done_hit == s && m_slot[s].state == S_ESTIMATING) begin
+          m_slot[s].stamp = m_cycle - NKR_PIL_DONE_LAT;
+        end
         if (find_hit == s) m_slot[s].wgen_hold = 1;
         else if (meta_hit == s) m_slot[s].wgen_hold = 0;
         m_slot[s].readers += int'(reg_hit[0] == s) + int'(reg_hit[1] == s) -
@@ -739,9 +733,6 @@ module tb_wst #(
     // ------------------------------------------------------------------------
     for (int c = 0; c < GENS; c++) begin
       bit create = alloc_new && free_ctx == c;
-      bit touch = m_in.alloc_v && alloc_ctx_ok && alloc_ctx == c;
-      int elapsed_next = m_cycle - m_ctx[c].stamp;
-      bit touched_next = create || touch;
       if (create) begin
         m_ctx[c].live       = 1;
         m_ctx[c].superseded = 0;
@@ -759,15 +750,6 @@ module tb_wst #(
         if (alloc_slot >= 0) m_ctx[c].alloc[m_in.alloc_bundle] = 1;
         else m_ctx[c].failed[m_in.alloc_bundle] = 1;
       end
-      if (create || touch) begin
-        m_ctx[c].stamp = m_cycle;
-        m_ctx[c].stale = 0;
-      end else if (m_ctx[c].live && !m_ctx[c].touched_s1 &&
-                   m_ctx[c].elapsed_s1 >= int'(cfg_bundle_timeout)) begin
-        m_ctx[c].stale = 1;
-      end
-      m_ctx[c].elapsed_s1 = elapsed_next & 32'h1_FFFF;
-      m_ctx[c].touched_s1 = touched_next;
     end
     if (alloc_new) begin
       m_newest_v = free_ctx >= 0;
@@ -1483,6 +1465,84 @@ module tb_wst #(
     gen_next += 2;
     reset_pulse();
 
+    // A bind of the older generation in the cycle that allocates the first
+    // bundle of a newer one must leave the new bundle unpinned
+    che_alloc_valid  = 1;
+    che_alloc_gen    = NKR_GEN_W'(gen_next);
+    che_alloc_bundle = 0;
+    tick();
+    che_alloc_valid = 0;
+    tick();
+    if (!wst_alloc_ok) error("other bind: first allocation failed");
+    held_slot.delete();
+    held_slot.push_back(int'(wst_alloc_slot));
+    che_alloc_valid   = 1;
+    che_alloc_gen     = NKR_GEN_W'(gen_next + 1);
+    che_alloc_bundle  = 0;
+    dl_pin_bind_valid = 1;
+    dl_pin_bind_ctx   = 0;
+    dl_pin_bind_gen   = NKR_GEN_W'(gen_next);
+    tick();
+    che_alloc_valid   = 0;
+    dl_pin_bind_valid = 0;
+    tick();
+    if (!wst_alloc_ok || !wst_pin_bind_ok) error("other bind: allocation or bind failed");
+    held_slot.push_back(int'(wst_alloc_slot));
+    for (int k = 0; k < 2; k++) begin
+      che_done_valid = 1;
+      che_done_slot = SLOT_W'(held_slot[k]);
+      che_done_flags = '0;
+      che_done_flags[NKR_BF_INVALID] = 1'b1;
+      tick();
+    end
+    che_done_valid   = 0;
+    che_alloc_valid  = 1;
+    che_alloc_gen    = NKR_GEN_W'(gen_next + 2);
+    che_alloc_bundle = 0;
+    tick();
+    che_alloc_valid = 0;
+    repeat (4) tick();
+    ld_request(1, gen_next + 1, 0, status, slot);
+    if (status != int'(NKR_LD_MISMATCH)) error("other bind: newer bundle pinned by the bind");
+    ld_request(1, gen_next, 0, status, slot);
+    if (status != int'(NKR_LD_INVALID)) error("other bind: bound bundle lost");
+    dl_pin_release_valid = 1;
+    dl_pin_release_ctx   = 0;
+    tick();
+    dl_pin_release_valid = 0;
+    gen_next += 3;
+    reset_pulse();
+
+    // A bind that fails in the cycle that allocates a bundle pins nothing
+    che_alloc_valid   = 1;
+    che_alloc_gen     = NKR_GEN_W'(gen_next);
+    che_alloc_bundle  = 0;
+    dl_pin_bind_valid = 1;
+    dl_pin_bind_ctx   = 0;
+    dl_pin_bind_gen   = NKR_GEN_W'(gen_next + 9);
+    tick();
+    che_alloc_valid   = 0;
+    dl_pin_bind_valid = 0;
+    tick();
+    if (!wst_alloc_ok || wst_pin_bind_ok) error("failed bind: allocation failed or bind taken");
+    slot           = int'(wst_alloc_slot);
+    che_done_valid = 1;
+    che_done_slot  = SLOT_W'(slot);
+    che_done_flags = '0;
+    che_done_flags[NKR_BF_INVALID] = 1'b1;
+    tick();
+    che_done_valid   = 0;
+    che_alloc_valid  = 1;
+    che_alloc_gen    = NKR_GEN_W'(gen_next + 1);
+    che_alloc_bundle = 0;
+    tick();
+    che_alloc_valid = 0;
+    repeat (4) tick();
+    ld_request(1, gen_next, 0, status, slot);
+    if (status != int'(NKR_LD_MISMATCH)) error("failed bind: bundle pinned by the failed bind");
+    gen_next += 2;
+    reset_pulse();
+
     // ------------------------------------------------------------------------
     // Life cycle of a few bundles, every load status
     // ------------------------------------------------------------------------
@@ -1502,15 +1562,9 @@ module tb_wst #(
     ld_read_all(0, slot, 1);
     ld_retire_one(0);
     ld_request(1, gen_next, 40, status, slot);
-    if (status != int'(NKR_LD_WAIT)) error("life cycle: unallocated bundle not WAIT");
+    if (status != int'(NKR_LD_INVALID)) error("life cycle: unallocated bundle not INVALID");
     ld_request(1, gen_next + 9, 0, status, slot);
     if (status != int'(NKR_LD_MISMATCH)) error("life cycle: unknown generation not MISMATCH");
-
-    // A stale context answers INVALID for a bundle it never allocated
-    cfg_bundle_timeout = 16'd200;
-    repeat (210) tick();
-    ld_request(1, gen_next, 40, status, slot);
-    if (status != int'(NKR_LD_INVALID)) error("stale context: not INVALID");
 
     // Bundle timeout: three bundles never get their metadata
     cfg_bundle_timeout = 16'd1000;
