@@ -36,6 +36,11 @@ module nkr_post_chk #(
     input         hdr_push,
     input         hdr_wr_ready,
     input [  4:0] hdr_count,
+    input         side_ok,
+    input         side_write,
+    input [  4:0] side_next,
+    input         side_read,
+    input [  4:0] side_read_ref,
     // Merge decision
     input         align_rd_valid,
     input         align_rd_ready,
@@ -124,6 +129,13 @@ module nkr_post_chk #(
   // The forced merge keeps room for every RE from mac.
   a_align_never_drops :
   assert property (in_valid_q |-> align_wr_ready);
+
+  // Bundles of at least 12 REs never fill the side table.
+  a_side_room :
+  assert property (in_valid_q |-> side_ok);
+
+  a_side_read_not_written :
+  assert property (!(side_write && side_read && side_next == side_read_ref));
 
   // A child RE that finds its queue full holds the link beat.
   a_child0_no_loss :
@@ -226,8 +238,13 @@ bind nkr_post nkr_post_chk #(
     .hdr_push         (u_pack.hdr_push),
     .hdr_wr_ready     (u_pack.hdr_wr_ready),
     .hdr_count        (u_pack.hdr_count),
-    .align_rd_valid   (align_rd_valid),
-    .align_rd_ready   (align_rd_ready),
+    .side_ok          (side_ok),
+    .side_write       (side_write),
+    .side_next        (side_next_q),
+    .side_read        (mrg_ref_valid),
+    .side_read_ref    (mrg_ref),
+    .align_rd_valid   (loc_valid),
+    .align_rd_ready   (loc_ready),
     .c0_head_valid    (c0_head_valid),
     .c0_head_ready    (c0_head_ready),
     .c1_head_valid    (c1_head_valid),

@@ -308,8 +308,10 @@ void nkr_inv_ref_run(const nkr_inv_in_t *in, nkr_inv_out_t *out) {
   out->body = 1;
 
   /* Noise variance and regularization */
-  /* R is the 48-bit signed field of the tag beat */
-  out->noise = noise_uf16((int64_t)((uint64_t)in->resid << 16) >> 16, in->dof,
+  /* R is the signed residual field of the tag beat */
+  out->noise = noise_uf16((int64_t)((uint64_t)in->resid << (64 - NKR_INV_RESID_W)) >>
+                              (64 - NKR_INV_RESID_W),
+                          in->dof,
                           in->cfg_noise_floor & 0xFFFF);
   s_sigma = uf16_to_nf(out->noise, 2 * f);
   s = zf ? nf_zero() : s_sigma;
@@ -620,8 +622,9 @@ int nkr_inv_ref_gram_beats(const nkr_inv_in_t *in, uint32_t beats[][8],
   put_bits(beats[0], 19, 8, in->bundle);
   put_bits(beats[0], 27, 44, in->snap);
   put_bits(beats[0], 71, 16, in->flags);
-  put_bits(beats[0], 87, 48, (uint64_t)in->resid & ((1ull << 48) - 1));
-  put_bits(beats[0], 135, 16, in->dof);
+  put_bits(beats[0], NKR_INV_RESID_LSB, NKR_INV_RESID_W,
+           (uint64_t)in->resid & ((1ull << NKR_INV_RESID_W) - 1));
+  put_bits(beats[0], NKR_INV_DOF_LSB, 16, in->dof);
   for (b = 0; b < body; b++) {
     memset(beats[1 + b], 0, 32);
     for (i = 0; i < 5; i++) {

@@ -10,6 +10,12 @@
 #define NKR_INV_MAX_N 16
 #define NKR_INV_ENTRIES (NKR_INV_MAX_N * (NKR_INV_MAX_N + 1) / 2)
 
+/* Residual energy width and the Gram tag beat fields after it, as in
+   nkr_defs.vh (NKR_RESID_W, NKR_BT_RESID_LSB, NKR_BT_DOF_LSB) */
+#define NKR_INV_RESID_W 54
+#define NKR_INV_RESID_LSB 87
+#define NKR_INV_DOF_LSB (NKR_INV_RESID_LSB + NKR_INV_RESID_W)
+
 /* Internal float: complex mantissa and one exponent, value (re + j im) 2^e */
 typedef struct {
   int64_t re;
@@ -26,7 +32,7 @@ typedef struct {
   uint32_t bundle;       /* 8 bits */
   uint64_t snap;         /* 44 bits */
   uint32_t flags;        /* 16 bits, NKR_BF_* */
-  int64_t resid;         /* 48-bit signed residual energy */
+  int64_t resid;         /* NKR_INV_RESID_W-bit signed residual energy */
   uint32_t dof;          /* 16 bits */
   int64_t g_re[NKR_INV_ENTRIES]; /* 44-bit signed, upper triangle row-major */
   int64_t g_im[NKR_INV_ENTRIES];

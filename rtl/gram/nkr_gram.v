@@ -7,45 +7,45 @@ module nkr_gram #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    cfg_root,
-    cfg_child_en,
-    cfg_child_timeout,
-    che_done_valid,
-    che_done_slot,
-    che_done_gen,
-    che_done_bundle,
-    che_done_snap,
-    che_done_resid,
-    che_done_dof,
-    che_done_flags,
-    gram_rd_req,
-    gram_rd_slot,
-    gram_rd_quad,
-    wst_gram_rd_gnt,
-    wst_gram_rd_valid,
-    wst_rd_data,
-    gram_taken_valid,
-    gram_taken_slot,
-    lnk_c0_gram_valid,
-    lnk_c0_gram_data,
-    lnk_c0_gram_last,
-    gram_c0_ready,
-    lnk_c1_gram_valid,
-    lnk_c1_gram_data,
-    lnk_c1_gram_last,
-    gram_c1_ready,
-    gram_inv_valid,
-    gram_inv_data,
-    gram_inv_last,
-    inv_gram_ready,
-    gram_up_valid,
-    gram_up_data,
-    gram_up_last,
-    lnk_up_gram_ready,
-    gram_err,
-    gram_cnt
+    input                       clk,
+    input                       rst_n,
+    input                       cfg_root,
+    input  [               1:0] cfg_child_en,
+    input  [              15:0] cfg_child_timeout,
+    input                       che_done_valid,
+    input  [NKR_WST_SLOT_W-1:0] che_done_slot,
+    input  [     NKR_GEN_W-1:0] che_done_gen,
+    input  [  NKR_BUNDLE_W-1:0] che_done_bundle,
+    input  [    NKR_SNAP_W-1:0] che_done_snap,
+    input  [   NKR_RESID_W-1:0] che_done_resid,
+    input  [     NKR_DOF_W-1:0] che_done_dof,
+    input  [      NKR_BF_W-1:0] che_done_flags,
+    output                      gram_rd_req,
+    output [NKR_WST_SLOT_W-1:0] gram_rd_slot,
+    output [NKR_QUAD_IDX_W-1:0] gram_rd_quad,
+    input                       wst_gram_rd_gnt,
+    input                       wst_gram_rd_valid,
+    input  [    NKR_QUAD_W-1:0] wst_rd_data,
+    output                      gram_taken_valid,
+    output [NKR_WST_SLOT_W-1:0] gram_taken_slot,
+    input                       lnk_c0_gram_valid,
+    input  [    NKR_TREE_W-1:0] lnk_c0_gram_data,
+    input                       lnk_c0_gram_last,
+    output                      gram_c0_ready,
+    input                       lnk_c1_gram_valid,
+    input  [    NKR_TREE_W-1:0] lnk_c1_gram_data,
+    input                       lnk_c1_gram_last,
+    output                      gram_c1_ready,
+    output                      gram_inv_valid,
+    output [    NKR_TREE_W-1:0] gram_inv_data,
+    output                      gram_inv_last,
+    input                       inv_gram_ready,
+    output                      gram_up_valid,
+    output [    NKR_TREE_W-1:0] gram_up_data,
+    output                      gram_up_last,
+    input                       lnk_up_gram_ready,
+    output [     NKR_ERR_W-1:0] gram_err,
+    output [     NKR_CNT_W-1:0] gram_cnt
 );
 
   `include "nkr_defs.vh"
@@ -64,46 +64,6 @@ module nkr_gram #(
       NKR_DOF_W + NKR_BF_W;
   localparam GRAM_Q_AW = NKR_WST_SLOT_W;
   localparam GRAM_Q_DEPTH = 1 << GRAM_Q_AW;
-
-  input clk;
-  input rst_n;
-  input cfg_root;
-  input [1:0] cfg_child_en;
-  input [15:0] cfg_child_timeout;
-  input che_done_valid;
-  input [NKR_WST_SLOT_W-1:0] che_done_slot;
-  input [NKR_GEN_W-1:0] che_done_gen;
-  input [NKR_BUNDLE_W-1:0] che_done_bundle;
-  input [NKR_SNAP_W-1:0] che_done_snap;
-  input [NKR_RESID_W-1:0] che_done_resid;
-  input [NKR_DOF_W-1:0] che_done_dof;
-  input [NKR_BF_W-1:0] che_done_flags;
-  output gram_rd_req;
-  output [NKR_WST_SLOT_W-1:0] gram_rd_slot;
-  output [NKR_QUAD_IDX_W-1:0] gram_rd_quad;
-  input wst_gram_rd_gnt;
-  input wst_gram_rd_valid;
-  input [NKR_QUAD_W-1:0] wst_rd_data;
-  output gram_taken_valid;
-  output [NKR_WST_SLOT_W-1:0] gram_taken_slot;
-  input lnk_c0_gram_valid;
-  input [NKR_TREE_W-1:0] lnk_c0_gram_data;
-  input lnk_c0_gram_last;
-  output gram_c0_ready;
-  input lnk_c1_gram_valid;
-  input [NKR_TREE_W-1:0] lnk_c1_gram_data;
-  input lnk_c1_gram_last;
-  output gram_c1_ready;
-  output gram_inv_valid;
-  output [NKR_TREE_W-1:0] gram_inv_data;
-  output gram_inv_last;
-  input inv_gram_ready;
-  output gram_up_valid;
-  output [NKR_TREE_W-1:0] gram_up_data;
-  output gram_up_last;
-  input lnk_up_gram_ready;
-  output [NKR_ERR_W-1:0] gram_err;
-  output [NKR_CNT_W-1:0] gram_cnt;
 
   // ==========================================================================
   // Bundle queue

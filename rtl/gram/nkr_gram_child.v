@@ -7,28 +7,28 @@ module nkr_gram_child #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    lnk_valid,
-    lnk_data,
-    lnk_last,
-    gram_ready,
-    tag_valid,
-    tag_gen,
-    tag_bundle,
-    tag_snap,
-    tag_flags,
-    tag_resid,
-    tag_dof,
-    tag_accept,
-    tag_drop,
-    tag_entry,
-    body_valid,
-    body_entry,
-    body_beat,
-    body_data,
-    body_end,
-    body_bad
+    input                     clk,
+    input                     rst_n,
+    input                     lnk_valid,
+    input  [  NKR_TREE_W-1:0] lnk_data,
+    input                     lnk_last,
+    output                    gram_ready,
+    output                    tag_valid,
+    output [   NKR_GEN_W-1:0] tag_gen,
+    output [NKR_BUNDLE_W-1:0] tag_bundle,
+    output [  NKR_SNAP_W-1:0] tag_snap,
+    output [    NKR_BF_W-1:0] tag_flags,
+    output [ NKR_RESID_W-1:0] tag_resid,
+    output [   NKR_DOF_W-1:0] tag_dof,
+    input                     tag_accept,
+    input                     tag_drop,
+    input  [  GRAM_ENT_W-1:0] tag_entry,
+    output                    body_valid,
+    output [  GRAM_ENT_W-1:0] body_entry,
+    output [ GRAM_BEAT_W-1:0] body_beat,
+    output [ GRAM_BODY_W-1:0] body_data,
+    output                    body_end,
+    output                    body_bad
 );
 
   `include "nkr_defs.vh"
@@ -38,29 +38,6 @@ module nkr_gram_child #(
   localparam GRAM_BODY_W = NKR_GB_PER_BEAT * NKR_GRAM_W;
   localparam GRAM_BEAT_W = (NKR_GB_BEATS > 1) ? $clog2(NKR_GB_BEATS) : 1;
   localparam GRAM_LNK_W = NKR_TREE_W + 1;
-
-  input clk;
-  input rst_n;
-  input lnk_valid;
-  input [NKR_TREE_W-1:0] lnk_data;
-  input lnk_last;
-  output gram_ready;
-  output tag_valid;
-  output [NKR_GEN_W-1:0] tag_gen;
-  output [NKR_BUNDLE_W-1:0] tag_bundle;
-  output [NKR_SNAP_W-1:0] tag_snap;
-  output [NKR_BF_W-1:0] tag_flags;
-  output [NKR_RESID_W-1:0] tag_resid;
-  output [NKR_DOF_W-1:0] tag_dof;
-  input tag_accept;
-  input tag_drop;
-  input [GRAM_ENT_W-1:0] tag_entry;
-  output body_valid;
-  output [GRAM_ENT_W-1:0] body_entry;
-  output [GRAM_BEAT_W-1:0] body_beat;
-  output [GRAM_BODY_W-1:0] body_data;
-  output body_end;
-  output body_bad;
 
   localparam integer GRAM_BEAT_LAST_I = NKR_GB_BEATS - 1;
   localparam [GRAM_BEAT_W-1:0] GRAM_BEAT_LAST = GRAM_BEAT_LAST_I[GRAM_BEAT_W-1:0];

@@ -7,37 +7,37 @@ module nkr_gram_emit #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    drain_valid,
-    drain_entry,
-    drain_beat,
-    drain_data,
-    drain_last,
-    c0_wr_en,
-    c0_wr_entry,
-    c0_wr_beat,
-    c0_wr_data,
-    c1_wr_en,
-    c1_wr_entry,
-    c1_wr_beat,
-    c1_wr_data,
-    emit_start,
-    emit_entry,
-    emit_include,
-    emit_local_done,
-    emit_gen,
-    emit_bundle,
-    emit_snap,
-    emit_flags,
-    emit_resid,
-    emit_dof,
-    emit_busy,
-    emit_done,
-    out_valid,
-    out_ready,
-    out_data,
-    out_last
+    input                             clk,
+    input                             rst_n,
+    input                             drain_valid,
+    input  [          GRAM_ENT_W-1:0] drain_entry,
+    input  [         GRAM_BEAT_W-1:0] drain_beat,
+    input  [         GRAM_BODY_W-1:0] drain_data,
+    input                             drain_last,
+    input                             c0_wr_en,
+    input  [          GRAM_ENT_W-1:0] c0_wr_entry,
+    input  [         GRAM_BEAT_W-1:0] c0_wr_beat,
+    input  [         GRAM_BODY_W-1:0] c0_wr_data,
+    input                             c1_wr_en,
+    input  [          GRAM_ENT_W-1:0] c1_wr_entry,
+    input  [         GRAM_BEAT_W-1:0] c1_wr_beat,
+    input  [         GRAM_BODY_W-1:0] c1_wr_data,
+    input                             emit_start,
+    input  [          GRAM_ENT_W-1:0] emit_entry,
+    input  [            GRAM_SRC-1:0] emit_include,
+    input                             emit_local_done,
+    input  [           NKR_GEN_W-1:0] emit_gen,
+    input  [        NKR_BUNDLE_W-1:0] emit_bundle,
+    input  [          NKR_SNAP_W-1:0] emit_snap,
+    input  [            NKR_BF_W-1:0] emit_flags,
+    input  [GRAM_SRC*NKR_RESID_W-1:0] emit_resid,
+    input  [  GRAM_SRC*NKR_DOF_W-1:0] emit_dof,
+    output                            emit_busy,
+    output                            emit_done,
+    output                            out_valid,
+    input                             out_ready,
+    output [          NKR_TREE_W-1:0] out_data,
+    output                            out_last
 );
 
   `include "nkr_defs.vh"
@@ -52,38 +52,6 @@ module nkr_gram_emit #(
   localparam GRAM_OUT_W = NKR_TREE_W + 1;
   localparam GRAM_OUT_DEPTH = 4;
   localparam GRAM_OUT_AW = 2;
-
-  input clk;
-  input rst_n;
-  input drain_valid;
-  input [GRAM_ENT_W-1:0] drain_entry;
-  input [GRAM_BEAT_W-1:0] drain_beat;
-  input [GRAM_BODY_W-1:0] drain_data;
-  input drain_last;
-  input c0_wr_en;
-  input [GRAM_ENT_W-1:0] c0_wr_entry;
-  input [GRAM_BEAT_W-1:0] c0_wr_beat;
-  input [GRAM_BODY_W-1:0] c0_wr_data;
-  input c1_wr_en;
-  input [GRAM_ENT_W-1:0] c1_wr_entry;
-  input [GRAM_BEAT_W-1:0] c1_wr_beat;
-  input [GRAM_BODY_W-1:0] c1_wr_data;
-  input emit_start;
-  input [GRAM_ENT_W-1:0] emit_entry;
-  input [GRAM_SRC-1:0] emit_include;
-  input emit_local_done;
-  input [NKR_GEN_W-1:0] emit_gen;
-  input [NKR_BUNDLE_W-1:0] emit_bundle;
-  input [NKR_SNAP_W-1:0] emit_snap;
-  input [NKR_BF_W-1:0] emit_flags;
-  input [GRAM_SRC*NKR_RESID_W-1:0] emit_resid;
-  input [GRAM_SRC*NKR_DOF_W-1:0] emit_dof;
-  output emit_busy;
-  output emit_done;
-  output out_valid;
-  input out_ready;
-  output [NKR_TREE_W-1:0] out_data;
-  output out_last;
 
   localparam integer GRAM_BEAT_LAST_I = NKR_GB_BEATS - 1;
   localparam [GRAM_BEAT_W-1:0] GRAM_BEAT_LAST = GRAM_BEAT_LAST_I[GRAM_BEAT_W-1:0];
@@ -105,6 +73,7 @@ module nkr_gram_emit #(
       .ADDR_W(GRAM_RAM_AW)
   ) u_local (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (drain_valid),
       .wr_addr({drain_entry, drain_beat}),
       .wr_data(drain_data),
@@ -119,6 +88,7 @@ module nkr_gram_emit #(
       .ADDR_W(GRAM_RAM_AW)
   ) u_child0 (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (c0_wr_en),
       .wr_addr({c0_wr_entry, c0_wr_beat}),
       .wr_data(c0_wr_data),
@@ -133,6 +103,7 @@ module nkr_gram_emit #(
       .ADDR_W(GRAM_RAM_AW)
   ) u_child1 (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (c1_wr_en),
       .wr_addr({c1_wr_entry, c1_wr_beat}),
       .wr_data(c1_wr_data),
@@ -163,13 +134,16 @@ module nkr_gram_emit #(
   reg gram_tag_s1;
   reg gram_last_s1;
   reg [GRAM_SRC-1:0] gram_include_s1;
+  reg gram_v_s2;
+  reg gram_tag_s2;
+  reg gram_last_s2;
   wire [GRAM_OUT_AW:0] gram_out_count;
 
   // Beats are issued against the FIFO count, so the write is never refused
   wire unused_out_wr_ready;
 
-  wire gram_room = {1'b0, gram_out_count} + {{(GRAM_OUT_AW + 1) {1'b0}}, gram_v_s1} <
-      {1'b0, GRAM_OUT_FULL};
+  wire gram_room = {1'b0, gram_out_count} + {{(GRAM_OUT_AW + 1) {1'b0}}, gram_v_s1} +
+      {{(GRAM_OUT_AW + 1) {1'b0}}, gram_v_s2} < {1'b0, GRAM_OUT_FULL};
   wire gram_local_ready = !gram_include_q[0] || gram_local_done_q ||
       (drain_valid && drain_entry == gram_entry_q && gram_beat_q < drain_beat);
   wire gram_issue_tag = gram_busy_q && gram_tag_q && gram_room;
@@ -197,6 +171,9 @@ module nkr_gram_emit #(
       gram_tag_s1       <= 1'b0;
       gram_last_s1      <= 1'b0;
       gram_include_s1   <= {GRAM_SRC{1'b0}};
+      gram_v_s2         <= 1'b0;
+      gram_tag_s2       <= 1'b0;
+      gram_last_s2      <= 1'b0;
     end else begin
       if (emit_start) begin
         gram_busy_q <= 1'b1;
@@ -233,27 +210,36 @@ module nkr_gram_emit #(
       if (gram_issue_tag || gram_issue_body) begin
         gram_include_s1 <= gram_include_q;
       end
+      gram_v_s2    <= gram_v_s1;
+      gram_tag_s2  <= gram_tag_s1;
+      gram_last_s2 <= gram_last_s1;
     end
   end
 
   // ==========================================================================
   // Beat assembly
   // ==========================================================================
-  // Body scalars of the included sources are added modulo 2^44, three
-  // operands in one carry-save and one carry-propagate add.
+  // The read words of the included sources are registered, then added
+  // modulo 2^44, three operands in one carry-save and one carry-propagate
+  // add.
+  reg  [GRAM_BODY_W-1:0] gram_local_s2;
+  reg  [GRAM_BODY_W-1:0] gram_c0_s2;
+  reg  [GRAM_BODY_W-1:0] gram_c1_s2;
   wire [GRAM_BODY_W-1:0] gram_body_sum;
+
+  always @(posedge clk) begin
+    if (gram_v_s1) begin
+      gram_local_s2 <= gram_include_s1[0] ? gram_local_q : {GRAM_BODY_W{1'b0}};
+      gram_c0_s2    <= gram_include_s1[1] ? gram_c0_q : {GRAM_BODY_W{1'b0}};
+      gram_c1_s2    <= gram_include_s1[2] ? gram_c1_q : {GRAM_BODY_W{1'b0}};
+    end
+  end
 
   genvar k;
   generate
     for (k = 0; k < NKR_GB_PER_BEAT; k = k + 1) begin : g_scalar
-      wire [NKR_GRAM_W-1:0] gram_local_k = gram_include_s1[0] ?
-          gram_local_q[k*NKR_GRAM_W+:NKR_GRAM_W] : {NKR_GRAM_W{1'b0}};
-      wire [NKR_GRAM_W-1:0] gram_c0_k = gram_include_s1[1] ?
-          gram_c0_q[k*NKR_GRAM_W+:NKR_GRAM_W] : {NKR_GRAM_W{1'b0}};
-      wire [NKR_GRAM_W-1:0] gram_c1_k = gram_include_s1[2] ?
-          gram_c1_q[k*NKR_GRAM_W+:NKR_GRAM_W] : {NKR_GRAM_W{1'b0}};
-
-      assign gram_body_sum[k*NKR_GRAM_W+:NKR_GRAM_W] = gram_local_k + gram_c0_k + gram_c1_k;
+      assign gram_body_sum[k*NKR_GRAM_W+:NKR_GRAM_W] = gram_local_s2[k*NKR_GRAM_W+:NKR_GRAM_W] +
+          gram_c0_s2[k*NKR_GRAM_W+:NKR_GRAM_W] + gram_c1_s2[k*NKR_GRAM_W+:NKR_GRAM_W];
     end
   endgenerate
 
@@ -266,7 +252,7 @@ module nkr_gram_emit #(
 
   always @(*) begin
     gram_beat = {NKR_TREE_W{1'b0}};
-    if (gram_tag_s1) begin
+    if (gram_tag_s2) begin
       gram_beat[NKR_BT_GEN_LSB+:NKR_GEN_W]       = gram_gen_q;
       gram_beat[NKR_BT_BUNDLE_LSB+:NKR_BUNDLE_W] = gram_bundle_q;
       gram_beat[NKR_BT_SNAP_LSB+:NKR_SNAP_W]     = gram_snap_q;
@@ -290,9 +276,9 @@ module nkr_gram_emit #(
   ) u_out (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(gram_v_s1),
+      .wr_valid(gram_v_s2),
       .wr_ready(unused_out_wr_ready),
-      .wr_data ({gram_last_s1, gram_beat}),
+      .wr_data ({gram_last_s2, gram_beat}),
       .rd_valid(out_valid),
       .rd_ready(out_ready),
       .rd_data (gram_out_word),

@@ -7,20 +7,20 @@ module nkr_gram_mac #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    row_valid,
-    row_data,
-    row_first,
-    row_last,
-    row_entry,
-    shadow_load,
-    shadow_left,
-    drain_valid,
-    drain_entry,
-    drain_beat,
-    drain_data,
-    drain_last
+    input                    clk,
+    input                    rst_n,
+    input                    row_valid,
+    input  [  NKR_ROW_W-1:0] row_data,
+    input                    row_first,
+    input                    row_last,
+    input  [ GRAM_ENT_W-1:0] row_entry,
+    output                   shadow_load,
+    output [GRAM_LEFT_W-1:0] shadow_left,
+    output                   drain_valid,
+    output [ GRAM_ENT_W-1:0] drain_entry,
+    output [GRAM_BEAT_W-1:0] drain_beat,
+    output [GRAM_BODY_W-1:0] drain_data,
+    output                   drain_last
 );
 
   `include "nkr_defs.vh"
@@ -33,21 +33,7 @@ module nkr_gram_mac #(
   localparam GRAM_SCALARS = 2 * NKR_ENTRIES;
   localparam GRAM_SHADOW_W = NKR_GB_BEATS * GRAM_BODY_W;
   localparam GRAM_PROD_W = 2 * NKR_EST_W;
-
-  input clk;
-  input rst_n;
-  input row_valid;
-  input [NKR_ROW_W-1:0] row_data;
-  input row_first;
-  input row_last;
-  input [GRAM_ENT_W-1:0] row_entry;
-  output shadow_load;
-  output [GRAM_LEFT_W-1:0] shadow_left;
-  output drain_valid;
-  output [GRAM_ENT_W-1:0] drain_entry;
-  output [GRAM_BEAT_W-1:0] drain_beat;
-  output [GRAM_BODY_W-1:0] drain_data;
-  output drain_last;
+  localparam GRAM_PSUM_W = GRAM_PROD_W + 1;
 
   localparam integer GRAM_LEFT_FULL_I = NKR_GB_BEATS;
   localparam [GRAM_LEFT_W-1:0] GRAM_LEFT_FULL = GRAM_LEFT_FULL_I[GRAM_LEFT_W-1:0];
@@ -107,13 +93,36 @@ module nkr_gram_mac #(
     end
   end
 
+  // Control along the product sum stage
+  reg                  gram_v_s3;
+  reg                  gram_first_s3;
+  reg                  gram_last_s3;
+  reg [GRAM_ENT_W-1:0] gram_entry_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_v_s3     <= 1'b0;
+      gram_first_s3 <= 1'b0;
+      gram_last_s3  <= 1'b0;
+      gram_entry_s3 <= {GRAM_ENT_W{1'b0}};
+    end else begin
+      gram_v_s3     <= gram_v_s2;
+      gram_first_s3 <= gram_first_s2;
+      gram_last_s3  <= gram_last_s2;
+      if (gram_v_s2) begin
+        gram_entry_s3 <= gram_entry_s2;
+      end
+    end
+  end
+
   // ==========================================================================
   // Complex MACs
   // ==========================================================================
-  // Entry n(i,j) of the upper triangle takes conj(h_i) * h_j: the four
-  // products are registered, then added to the sum with one carry-save
-  // stage and one carry-propagate add. The first row of a bundle replaces
-  // the sum, so bundles follow each other without a clearing cycle.
+  // Entry n(i,j) of the upper triangle takes conj(h_i) * h_j. The four
+  // products are registered, their sums are registered, and each sum is then
+  // added to the 44-bit accumulator, one carry-propagate add a stage. The
+  // first row of a bundle replaces the sum, so bundles follow each other
+  // without a clearing cycle.
   wire [GRAM_SHADOW_W-1:0] gram_sum_next;
 
   genvar i;
@@ -131,12 +140,11 @@ module nkr_gram_mac #(
 
         reg signed [GRAM_PROD_W-1:0] gram_rr_s2;
         reg signed [GRAM_PROD_W-1:0] gram_ii_s2;
+        reg signed [GRAM_PSUM_W-1:0] gram_re_s3;
         reg signed [NKR_GRAM_W-1:0] gram_re_q;
-        wire signed [NKR_GRAM_W-1:0] gram_re_base = gram_first_s2 ? {NKR_GRAM_W{1'b0}} : gram_re_q;
+        wire signed [NKR_GRAM_W-1:0] gram_re_base = gram_first_s3 ? {NKR_GRAM_W{1'b0}} : gram_re_q;
         wire signed [NKR_GRAM_W-1:0] gram_re_next = gram_re_base + $signed(
-            {{(NKR_GRAM_W - GRAM_PROD_W) {gram_rr_s2[GRAM_PROD_W-1]}}, gram_rr_s2}
-        ) + $signed(
-            {{(NKR_GRAM_W - GRAM_PROD_W) {gram_ii_s2[GRAM_PROD_W-1]}}, gram_ii_s2}
+            {{(NKR_GRAM_W - GRAM_PSUM_W) {gram_re_s3[GRAM_PSUM_W-1]}}, gram_re_s3}
         );
 
         always @(posedge clk) begin
@@ -145,6 +153,10 @@ module nkr_gram_mac #(
             gram_ii_s2 <= gram_hi_im * gram_hj_im;
           end
           if (gram_v_s2) begin
+            gram_re_s3 <= $signed({gram_rr_s2[GRAM_PROD_W-1], gram_rr_s2}) +
+                $signed({gram_ii_s2[GRAM_PROD_W-1], gram_ii_s2});
+          end
+          if (gram_v_s3) begin
             gram_re_q <= gram_re_next;
           end
         end
@@ -157,13 +169,12 @@ module nkr_gram_mac #(
         end else begin : g_off
           reg signed [GRAM_PROD_W-1:0] gram_ri_s2;
           reg signed [GRAM_PROD_W-1:0] gram_ir_s2;
+          reg signed [GRAM_PSUM_W-1:0] gram_im_s3;
           reg signed [NKR_GRAM_W-1:0] gram_im_q;
-          wire signed [ NKR_GRAM_W-1:0] gram_im_base = gram_first_s2 ? {NKR_GRAM_W{1'b0}} :
+          wire signed [ NKR_GRAM_W-1:0] gram_im_base = gram_first_s3 ? {NKR_GRAM_W{1'b0}} :
               gram_im_q;
           wire signed [NKR_GRAM_W-1:0] gram_im_next = gram_im_base + $signed(
-              {{(NKR_GRAM_W - GRAM_PROD_W) {gram_ri_s2[GRAM_PROD_W-1]}}, gram_ri_s2}
-          ) - $signed(
-              {{(NKR_GRAM_W - GRAM_PROD_W) {gram_ir_s2[GRAM_PROD_W-1]}}, gram_ir_s2}
+              {{(NKR_GRAM_W - GRAM_PSUM_W) {gram_im_s3[GRAM_PSUM_W-1]}}, gram_im_s3}
           );
 
           always @(posedge clk) begin
@@ -172,6 +183,10 @@ module nkr_gram_mac #(
               gram_ir_s2 <= gram_hi_im * gram_hj_re;
             end
             if (gram_v_s2) begin
+              gram_im_s3 <= $signed({gram_ri_s2[GRAM_PROD_W-1], gram_ri_s2}) -
+                  $signed({gram_ir_s2[GRAM_PROD_W-1], gram_ir_s2});
+            end
+            if (gram_v_s3) begin
               gram_im_q <= gram_im_next;
             end
           end
@@ -200,7 +215,7 @@ module nkr_gram_mac #(
   reg  [  GRAM_LEFT_W-1:0] gram_left_q;
   reg  [  GRAM_BEAT_W-1:0] gram_beat_q;
   reg  [   GRAM_ENT_W-1:0] gram_drain_entry_q;
-  wire                     gram_load = gram_v_s2 && gram_last_s2;
+  wire                     gram_load = gram_v_s3 && gram_last_s3;
   wire                     gram_draining = gram_left_q != {GRAM_LEFT_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -211,7 +226,7 @@ module nkr_gram_mac #(
     end else if (gram_load) begin
       gram_left_q        <= GRAM_LEFT_FULL;
       gram_beat_q        <= {GRAM_BEAT_W{1'b0}};
-      gram_drain_entry_q <= gram_entry_s2;
+      gram_drain_entry_q <= gram_entry_s3;
     end else if (gram_draining) begin
       gram_left_q <= gram_left_q - GRAM_LEFT_ONE;
       gram_beat_q <= gram_beat_q + GRAM_BEAT_ONE;

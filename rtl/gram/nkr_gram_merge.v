@@ -7,67 +7,67 @@ module nkr_gram_merge #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    cfg_child_en,
-    cfg_child_timeout,
-    local_req,
-    local_gen,
-    local_bundle,
-    local_snap,
-    local_flags,
-    local_resid,
-    local_dof,
-    local_gnt,
-    local_entry,
-    local_drop,
-    drain_valid,
-    drain_entry,
-    drain_last,
-    c0_tag_valid,
-    c0_tag_gen,
-    c0_tag_bundle,
-    c0_tag_snap,
-    c0_tag_flags,
-    c0_tag_resid,
-    c0_tag_dof,
-    c0_tag_accept,
-    c0_tag_drop,
-    c0_tag_entry,
-    c0_body_valid,
-    c0_body_entry,
-    c0_body_write,
-    c0_body_end,
-    c0_body_bad,
-    c1_tag_valid,
-    c1_tag_gen,
-    c1_tag_bundle,
-    c1_tag_snap,
-    c1_tag_flags,
-    c1_tag_resid,
-    c1_tag_dof,
-    c1_tag_accept,
-    c1_tag_drop,
-    c1_tag_entry,
-    c1_body_valid,
-    c1_body_entry,
-    c1_body_write,
-    c1_body_end,
-    c1_body_bad,
-    emit_busy,
-    emit_done,
-    emit_start,
-    emit_entry,
-    emit_include,
-    emit_local_done,
-    emit_gen,
-    emit_bundle,
-    emit_snap,
-    emit_flags,
-    emit_resid,
-    emit_dof,
-    merge_err,
-    merge_cnt
+    input                             clk,
+    input                             rst_n,
+    input  [                     1:0] cfg_child_en,
+    input  [                    15:0] cfg_child_timeout,
+    input                             local_req,
+    input  [           NKR_GEN_W-1:0] local_gen,
+    input  [        NKR_BUNDLE_W-1:0] local_bundle,
+    input  [          NKR_SNAP_W-1:0] local_snap,
+    input  [            NKR_BF_W-1:0] local_flags,
+    input  [         NKR_RESID_W-1:0] local_resid,
+    input  [           NKR_DOF_W-1:0] local_dof,
+    output                            local_gnt,
+    output [          GRAM_ENT_W-1:0] local_entry,
+    output                            local_drop,
+    input                             drain_valid,
+    input  [          GRAM_ENT_W-1:0] drain_entry,
+    input                             drain_last,
+    input                             c0_tag_valid,
+    input  [           NKR_GEN_W-1:0] c0_tag_gen,
+    input  [        NKR_BUNDLE_W-1:0] c0_tag_bundle,
+    input  [          NKR_SNAP_W-1:0] c0_tag_snap,
+    input  [            NKR_BF_W-1:0] c0_tag_flags,
+    input  [         NKR_RESID_W-1:0] c0_tag_resid,
+    input  [           NKR_DOF_W-1:0] c0_tag_dof,
+    output                            c0_tag_accept,
+    output                            c0_tag_drop,
+    output [          GRAM_ENT_W-1:0] c0_tag_entry,
+    input                             c0_body_valid,
+    input  [          GRAM_ENT_W-1:0] c0_body_entry,
+    output                            c0_body_write,
+    input                             c0_body_end,
+    input                             c0_body_bad,
+    input                             c1_tag_valid,
+    input  [           NKR_GEN_W-1:0] c1_tag_gen,
+    input  [        NKR_BUNDLE_W-1:0] c1_tag_bundle,
+    input  [          NKR_SNAP_W-1:0] c1_tag_snap,
+    input  [            NKR_BF_W-1:0] c1_tag_flags,
+    input  [         NKR_RESID_W-1:0] c1_tag_resid,
+    input  [           NKR_DOF_W-1:0] c1_tag_dof,
+    output                            c1_tag_accept,
+    output                            c1_tag_drop,
+    output [          GRAM_ENT_W-1:0] c1_tag_entry,
+    input                             c1_body_valid,
+    input  [          GRAM_ENT_W-1:0] c1_body_entry,
+    output                            c1_body_write,
+    input                             c1_body_end,
+    input                             c1_body_bad,
+    input                             emit_busy,
+    input                             emit_done,
+    output                            emit_start,
+    output [          GRAM_ENT_W-1:0] emit_entry,
+    output [            GRAM_SRC-1:0] emit_include,
+    output                            emit_local_done,
+    output [           NKR_GEN_W-1:0] emit_gen,
+    output [        NKR_BUNDLE_W-1:0] emit_bundle,
+    output [          NKR_SNAP_W-1:0] emit_snap,
+    output [            NKR_BF_W-1:0] emit_flags,
+    output [GRAM_SRC*NKR_RESID_W-1:0] emit_resid,
+    output [  GRAM_SRC*NKR_DOF_W-1:0] emit_dof,
+    output [           NKR_ERR_W-1:0] merge_err,
+    output [           NKR_CNT_W-1:0] merge_cnt
 );
 
   `include "nkr_defs.vh"
@@ -88,68 +88,6 @@ module nkr_gram_merge #(
   localparam [1:0] GRAM_DRAINING = 2'd2;
   localparam [1:0] GRAM_DROPPED = 2'd2;
   localparam [1:0] GRAM_DONE = 2'd3;
-
-  input clk;
-  input rst_n;
-  input [1:0] cfg_child_en;
-  input [15:0] cfg_child_timeout;
-  input local_req;
-  input [NKR_GEN_W-1:0] local_gen;
-  input [NKR_BUNDLE_W-1:0] local_bundle;
-  input [NKR_SNAP_W-1:0] local_snap;
-  input [NKR_BF_W-1:0] local_flags;
-  input [NKR_RESID_W-1:0] local_resid;
-  input [NKR_DOF_W-1:0] local_dof;
-  output local_gnt;
-  output [GRAM_ENT_W-1:0] local_entry;
-  output local_drop;
-  input drain_valid;
-  input [GRAM_ENT_W-1:0] drain_entry;
-  input drain_last;
-  input c0_tag_valid;
-  input [NKR_GEN_W-1:0] c0_tag_gen;
-  input [NKR_BUNDLE_W-1:0] c0_tag_bundle;
-  input [NKR_SNAP_W-1:0] c0_tag_snap;
-  input [NKR_BF_W-1:0] c0_tag_flags;
-  input [NKR_RESID_W-1:0] c0_tag_resid;
-  input [NKR_DOF_W-1:0] c0_tag_dof;
-  output c0_tag_accept;
-  output c0_tag_drop;
-  output [GRAM_ENT_W-1:0] c0_tag_entry;
-  input c0_body_valid;
-  input [GRAM_ENT_W-1:0] c0_body_entry;
-  output c0_body_write;
-  input c0_body_end;
-  input c0_body_bad;
-  input c1_tag_valid;
-  input [NKR_GEN_W-1:0] c1_tag_gen;
-  input [NKR_BUNDLE_W-1:0] c1_tag_bundle;
-  input [NKR_SNAP_W-1:0] c1_tag_snap;
-  input [NKR_BF_W-1:0] c1_tag_flags;
-  input [NKR_RESID_W-1:0] c1_tag_resid;
-  input [NKR_DOF_W-1:0] c1_tag_dof;
-  output c1_tag_accept;
-  output c1_tag_drop;
-  output [GRAM_ENT_W-1:0] c1_tag_entry;
-  input c1_body_valid;
-  input [GRAM_ENT_W-1:0] c1_body_entry;
-  output c1_body_write;
-  input c1_body_end;
-  input c1_body_bad;
-  input emit_busy;
-  input emit_done;
-  output emit_start;
-  output [GRAM_ENT_W-1:0] emit_entry;
-  output [GRAM_SRC-1:0] emit_include;
-  output emit_local_done;
-  output [NKR_GEN_W-1:0] emit_gen;
-  output [NKR_BUNDLE_W-1:0] emit_bundle;
-  output [NKR_SNAP_W-1:0] emit_snap;
-  output [NKR_BF_W-1:0] emit_flags;
-  output [GRAM_SRC*NKR_RESID_W-1:0] emit_resid;
-  output [GRAM_SRC*NKR_DOF_W-1:0] emit_dof;
-  output [NKR_ERR_W-1:0] merge_err;
-  output [NKR_CNT_W-1:0] merge_cnt;
 
   localparam [15:0] GRAM_TIMER_ONE = 16'd1;
 

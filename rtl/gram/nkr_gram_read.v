@@ -7,35 +7,35 @@ module nkr_gram_read #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    queue_valid,
-    queue_slot,
-    queue_gen,
-    queue_bundle,
-    queue_read,
-    queue_pop,
-    local_req,
-    local_gen,
-    local_bundle,
-    local_gnt,
-    local_entry,
-    local_drop,
-    gram_rd_req,
-    gram_rd_slot,
-    gram_rd_quad,
-    wst_gram_rd_gnt,
-    wst_gram_rd_valid,
-    wst_rd_data,
-    gram_taken_valid,
-    gram_taken_slot,
-    shadow_load,
-    shadow_left,
-    row_valid,
-    row_data,
-    row_first,
-    row_last,
-    row_entry
+    input                       clk,
+    input                       rst_n,
+    input                       queue_valid,
+    input  [NKR_WST_SLOT_W-1:0] queue_slot,
+    input  [     NKR_GEN_W-1:0] queue_gen,
+    input  [  NKR_BUNDLE_W-1:0] queue_bundle,
+    input                       queue_read,
+    output                      queue_pop,
+    output                      local_req,
+    output [     NKR_GEN_W-1:0] local_gen,
+    output [  NKR_BUNDLE_W-1:0] local_bundle,
+    input                       local_gnt,
+    input  [    GRAM_ENT_W-1:0] local_entry,
+    input                       local_drop,
+    output                      gram_rd_req,
+    output [NKR_WST_SLOT_W-1:0] gram_rd_slot,
+    output [NKR_QUAD_IDX_W-1:0] gram_rd_quad,
+    input                       wst_gram_rd_gnt,
+    input                       wst_gram_rd_valid,
+    input  [    NKR_QUAD_W-1:0] wst_rd_data,
+    output                      gram_taken_valid,
+    output [NKR_WST_SLOT_W-1:0] gram_taken_slot,
+    input                       shadow_load,
+    input  [   GRAM_LEFT_W-1:0] shadow_left,
+    output                      row_valid,
+    output [     NKR_ROW_W-1:0] row_data,
+    output                      row_first,
+    output                      row_last,
+    output [    GRAM_ENT_W-1:0] row_entry
 );
 
   `include "nkr_defs.vh"
@@ -48,36 +48,6 @@ module nkr_gram_read #(
   // A bundle may start behind another that has not reached the shadow yet
   // when its rows outlast the drain of that one.
   localparam GRAM_OVERLAP = NKR_ANTENNAS >= NKR_GB_BEATS + 2;
-
-  input clk;
-  input rst_n;
-  input queue_valid;
-  input [NKR_WST_SLOT_W-1:0] queue_slot;
-  input [NKR_GEN_W-1:0] queue_gen;
-  input [NKR_BUNDLE_W-1:0] queue_bundle;
-  input queue_read;
-  output queue_pop;
-  output local_req;
-  output [NKR_GEN_W-1:0] local_gen;
-  output [NKR_BUNDLE_W-1:0] local_bundle;
-  input local_gnt;
-  input [GRAM_ENT_W-1:0] local_entry;
-  input local_drop;
-  output gram_rd_req;
-  output [NKR_WST_SLOT_W-1:0] gram_rd_slot;
-  output [NKR_QUAD_IDX_W-1:0] gram_rd_quad;
-  input wst_gram_rd_gnt;
-  input wst_gram_rd_valid;
-  input [NKR_QUAD_W-1:0] wst_rd_data;
-  output gram_taken_valid;
-  output [NKR_WST_SLOT_W-1:0] gram_taken_slot;
-  input shadow_load;
-  input [GRAM_LEFT_W-1:0] shadow_left;
-  output row_valid;
-  output [NKR_ROW_W-1:0] row_data;
-  output row_first;
-  output row_last;
-  output [GRAM_ENT_W-1:0] row_entry;
 
   localparam [NKR_QUAD_IDX_W-1:0] GRAM_QUAD_LAST = {NKR_QUAD_IDX_W{1'b1}};
   localparam [NKR_QUAD_IDX_W-1:0] GRAM_QUAD_ONE = 1;
@@ -236,13 +206,33 @@ module nkr_gram_read #(
   end
 
   // ==========================================================================
+  // Taken pulse
+  // ==========================================================================
+  // Registered, because a dropped bundle is known only at the end of the
+  // merge buffer lookup.
+  reg                      gram_taken_q;
+  reg [NKR_WST_SLOT_W-1:0] gram_taken_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_taken_q      <= 1'b0;
+      gram_taken_slot_q <= {NKR_WST_SLOT_W{1'b0}};
+    end else begin
+      gram_taken_q <= gram_last_arrives || (gram_drop && queue_read);
+      if (gram_last_arrives || gram_drop) begin
+        gram_taken_slot_q <= gram_last_arrives ? gram_out_slot_q : queue_slot;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
   assign gram_rd_req      = gram_req;
   assign gram_rd_slot     = gram_slot_q;
   assign gram_rd_quad     = gram_quad_q;
-  assign gram_taken_valid = gram_last_arrives || (gram_drop && queue_read);
-  assign gram_taken_slot  = gram_last_arrives ? gram_out_slot_q : queue_slot;
+  assign gram_taken_valid = gram_taken_q;
+  assign gram_taken_slot  = gram_taken_slot_q;
 
   assign row_valid        = gram_row_valid;
   reg [NKR_ROW_W-1:0] gram_row_sel;

@@ -7,47 +7,32 @@ module nkr_inv #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    gram_inv_valid,
-    inv_gram_ready,
-    gram_inv_data,
-    gram_inv_last,
-    inv_wgen_valid,
-    wgen_inv_ready,
-    inv_wgen_data,
-    inv_wgen_last,
-    cfg_noise_floor,
-    cfg_zf_thresh,
-    cfg_mmse_thresh,
-    inv_err
+    input clk,
+    input rst_n,
+
+    // Gram beat stream
+    input                   gram_inv_valid,
+    output                  inv_gram_ready,
+    input  [NKR_TREE_W-1:0] gram_inv_data,
+    input                   gram_inv_last,
+
+    // Inverse beat stream
+    output                  inv_wgen_valid,
+    input                   wgen_inv_ready,
+    output [NKR_TREE_W-1:0] inv_wgen_data,
+    output                  inv_wgen_last,
+
+    // Configuration
+    input [15:0] cfg_noise_floor,
+    input [15:0] cfg_zf_thresh,
+    input [15:0] cfg_mmse_thresh,
+
+    // Error pulses
+    output [NKR_ERR_W-1:0] inv_err
 );
 
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
-
-  input clk;
-  input rst_n;
-
-  // Gram beat stream
-  input gram_inv_valid;
-  output inv_gram_ready;
-  input [NKR_TREE_W-1:0] gram_inv_data;
-  input gram_inv_last;
-
-  // Inverse beat stream
-  output inv_wgen_valid;
-  input wgen_inv_ready;
-  output [NKR_TREE_W-1:0] inv_wgen_data;
-  output inv_wgen_last;
-
-  // Configuration
-  input [15:0] cfg_noise_floor;
-  input [15:0] cfg_zf_thresh;
-  input [15:0] cfg_mmse_thresh;
-
-  // Error pulses
-  output [NKR_ERR_W-1:0] inv_err;
 
   // --------------------------------------------------------------------------
   // Internal formats

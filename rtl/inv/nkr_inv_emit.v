@@ -201,6 +201,7 @@ module nkr_inv_emit #(
           .ADDR_W(MU_ADDR_W)
       ) u_mu (
           .clk    (clk),
+          .rst_n  (rst_n),
           .wr_en  (mu_valid),
           .wr_addr({fill_buf_q, mu_row}),
           .wr_data(bank_wr),

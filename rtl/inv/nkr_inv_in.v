@@ -277,7 +277,8 @@ module nkr_inv_in #(
       .EXP_W (EXP_W),
       .THR_W (THR_W),
       .HE_W  (HE_W),
-      .ADD_W (ADD_W)
+      .ADD_W (ADD_W),
+      .RES_W (NKR_RESID_W)
   ) u_noise (
       .clk            (clk),
       .rst_n          (rst_n),

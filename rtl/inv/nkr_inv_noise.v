@@ -9,13 +9,14 @@ module nkr_inv_noise #(
     parameter EXP_W  = 10,
     parameter THR_W  = 40,
     parameter HE_W   = 12,
-    parameter ADD_W  = 58
+    parameter ADD_W  = 58,
+    parameter RES_W  = 48
 ) (
     input clk,
     input rst_n,
 
     input                          start,
-    input  signed     [      47:0] resid,
+    input  signed     [ RES_W-1:0] resid,
     input             [      15:0] dof,
     input             [       2:0] scale_f,
     input                          zf,
@@ -43,6 +44,8 @@ module nkr_inv_noise #(
 );
 
   localparam LATENCY = 15;
+  localparam integer P_W = RES_W + 20;
+  localparam [6:0] P_BITS = P_W[6:0];
   localparam signed [HE_W-1:0] EXP_FLOOR_NORM = -16 - (THR_W - 1);
 
   reg [LATENCY-1:0] nz_run;
@@ -60,17 +63,17 @@ module nkr_inv_noise #(
   // --------------------------------------------------------------------------
   // Cycle 1, capture and normalize dof
   // --------------------------------------------------------------------------
-  reg  [47:0] nz_resid_c1;
-  reg  [15:0] nz_floor_c1;
-  reg  [15:0] nz_zt_c1;
-  reg  [15:0] nz_mth_c1;
-  reg  [ 2:0] nz_f_c1;
-  reg         nz_zf_c1;
-  reg  [15:0] nz_x_c1;
-  reg  [ 4:0] nz_bd_c1;
-  reg         nz_none_c1;
-  wire [ 4:0] nz_dof_lead;
-  wire        nz_dof_zero;
+  reg  [RES_W-1:0] nz_resid_c1;
+  reg  [     15:0] nz_floor_c1;
+  reg  [     15:0] nz_zt_c1;
+  reg  [     15:0] nz_mth_c1;
+  reg  [      2:0] nz_f_c1;
+  reg              nz_zf_c1;
+  reg  [     15:0] nz_x_c1;
+  reg  [      4:0] nz_bd_c1;
+  reg              nz_none_c1;
+  wire [      4:0] nz_dof_lead;
+  wire             nz_dof_zero;
 
   nkr_lzc #(
       .WIDTH  (16),
@@ -83,8 +86,8 @@ module nkr_inv_noise #(
 
   always @(posedge clk) begin
     if (start) begin
-      nz_resid_c1 <= resid[47] ? 48'd0 : resid;
-      nz_none_c1  <= nz_dof_zero || resid[47] || (resid == 48'd0);
+      nz_resid_c1 <= resid[RES_W-1] ? {RES_W{1'b0}} : resid;
+      nz_none_c1  <= nz_dof_zero || resid[RES_W-1] || !(|resid);
       nz_x_c1     <= dof << nz_dof_lead;
       nz_bd_c1    <= 5'd16 - nz_dof_lead;
       nz_floor_c1 <= cfg_noise_floor;
@@ -107,14 +110,14 @@ module nkr_inv_noise #(
   );
 
   // Bundle values that ride along unchanged
-  reg [47:0] nz_resid_q;
-  reg [15:0] nz_floor_q;
-  reg [15:0] nz_zt_q;
-  reg [15:0] nz_mth_q;
-  reg [ 2:0] nz_f_q;
-  reg        nz_zf_q;
-  reg        nz_none_q;
-  reg [ 4:0] nz_bd_q;
+  reg [RES_W-1:0] nz_resid_q;
+  reg [     15:0] nz_floor_q;
+  reg [     15:0] nz_zt_q;
+  reg [     15:0] nz_mth_q;
+  reg [      2:0] nz_f_q;
+  reg             nz_zf_q;
+  reg             nz_none_q;
+  reg [      4:0] nz_bd_q;
 
   always @(posedge clk) begin
     if (nz_run[0]) begin
@@ -132,16 +135,16 @@ module nkr_inv_noise #(
   // --------------------------------------------------------------------------
   // Cycles 2 to 4, reciprocal of dof and R * q
   // --------------------------------------------------------------------------
-  reg  [27:0] nz_v_c3;
-  reg  [11:0] nz_seed_c3;
-  reg  [15:0] nz_x_c2;
+  reg [27:0] nz_v_c3;
+  reg [11:0] nz_seed_c3;
+  reg [15:0] nz_x_c2;
   wire [27:0] nz_v_not = ~nz_v_c3;
   wire [39:0] nz_y_prod = {16'd0, nz_seed_c3} * nz_v_not;
-  reg  [67:0] nz_p_c5;
+  reg [P_W-1:0] nz_p_c5;
 
   // q is the top 20 bits of y1
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [39:0] nz_y_c4;
+  reg [39:0] nz_y_c4;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -151,7 +154,7 @@ module nkr_inv_noise #(
       nz_seed_c3 <= nz_seed;
     end
     if (nz_run[2]) nz_y_c4 <= nz_y_prod + {28'd0, nz_seed_c3};
-    if (nz_run[3]) nz_p_c5 <= nz_resid_q * {28'd0, nz_y_c4[39:20]};
+    if (nz_run[3]) nz_p_c5 <= {20'd0, nz_resid_q} * {{RES_W{1'b0}}, nz_y_c4[39:20]};
   end
 
   // --------------------------------------------------------------------------
@@ -161,7 +164,7 @@ module nkr_inv_noise #(
   wire       nz_p_zero;
 
   nkr_lzc #(
-      .WIDTH  (68),
+      .WIDTH  (P_W),
       .COUNT_W(7)
   ) u_p_lzc (
       .value(nz_p_c5),
@@ -169,17 +172,17 @@ module nkr_inv_noise #(
       .zero (nz_p_zero)
   );
 
-  wire        [ 6:0] nz_p_bits = 7'd68 - nz_p_lead;
-  wire signed [ 8:0] nz_ex = $signed({2'b00, nz_p_bits}) - 9'sd23 - $signed({4'b0000, nz_bd_q});
-  wire        [ 6:0] nz_shift = (nz_ex >= 1) ? (nz_p_bits - 7'd13) : (7'd11 + {2'b00, nz_bd_q});
+  wire        [    6:0] nz_p_bits = P_BITS - nz_p_lead;
+  wire signed [    8:0] nz_ex = $signed({2'b00, nz_p_bits}) - 9'sd23 - $signed({4'b0000, nz_bd_q});
+  wire        [    6:0] nz_shift = (nz_ex >= 1) ? (nz_p_bits - 7'd13) : (7'd11 + {2'b00, nz_bd_q});
   // Thirteen bits remain after the shift
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [67:0] nz_half = nz_p_c5 >> nz_shift;
+  wire        [P_W-1:0] nz_half = nz_p_c5 >> nz_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg         [12:0] nz_half_c6;
-  reg signed  [ 8:0] nz_ex_c6;
-  reg                nz_none_c6;
+  reg         [   12:0] nz_half_c6;
+  reg signed  [    8:0] nz_ex_c6;
+  reg                   nz_none_c6;
 
   always @(posedge clk) begin
     if (nz_run[4]) begin

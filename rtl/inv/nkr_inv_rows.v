@@ -295,7 +295,9 @@ module nkr_inv_rows #(
   // --------------------------------------------------------------------------
   // D buffer, written negated so that it holds D = -T
   // --------------------------------------------------------------------------
-  reg [FLT_W-1:0] dbuf_q[0:ENTRIES-1];
+  // Three writes and seventeen reads a cycle, so the buffer is a register
+  // file built from flops, one register an entry, and not a RAM.
+  wire [FLT_W*ENTRIES-1:0] dbuf;
   wire [7:0] cap_row_base[0:N-1];
 
   genvar gr;
@@ -306,7 +308,6 @@ module nkr_inv_rows #(
     end
   endgenerate
 
-  integer cl;
   // Slot numbers are 8 bits wide, the buffer needs SLOT_W of them
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] cap_slot[0:2];
@@ -321,19 +322,40 @@ module nkr_inv_rows #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (cap_beat) begin
-      for (cl = 0; cl < 3; cl = cl + 1) begin
-        if (cap_lane_valid[cl]) begin
-          dbuf_q[cap_slot[cl][SLOT_W-1:0]] <= {
-            cap_lanes[cl*LANE_W+2*MANT_W+:EXP_W],
-            -cap_lanes[cl*LANE_W+MANT_W+:MANT_W],
-            -cap_lanes[cl*LANE_W+:MANT_W]
-          };
+  wire [FLT_W-1:0] cap_entry[0:2];
+  wire [3*AUX_W-1:0] unused_cap_aux;
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < 3; gw = gw + 1) begin : g_entry
+      assign cap_entry[gw] = {
+        cap_lanes[gw*LANE_W+2*MANT_W+:EXP_W],
+        -cap_lanes[gw*LANE_W+MANT_W+:MANT_W],
+        -cap_lanes[gw*LANE_W+:MANT_W]
+      };
+      assign unused_cap_aux[gw*AUX_W+:AUX_W] = cap_lanes[gw*LANE_W+FLT_W+:AUX_W];
+    end
+  endgenerate
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < ENTRIES; ge = ge + 1) begin : g_dbuf
+      localparam integer GE_I = ge;
+      localparam [SLOT_W-1:0] GE_SLOT = GE_I[SLOT_W-1:0];
+      reg     [FLT_W-1:0] dbuf_q;
+      integer             wl;
+
+      always @(posedge clk) begin
+        for (wl = 0; wl < 3; wl = wl + 1) begin
+          if (cap_beat && cap_lane_valid[wl] && cap_slot[wl][SLOT_W-1:0] == GE_SLOT) begin
+            dbuf_q <= cap_entry[wl];
+          end
         end
       end
+
+      assign dbuf[FLT_W*ge+:FLT_W] = dbuf_q;
     end
-  end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Row maxima of e - c_j and of e, over the nonzero entries below K
@@ -496,7 +518,8 @@ module nkr_inv_rows #(
         col_d = {FLT_W{1'b0}};
         for (lr = 0; lr < N; lr = lr + 1) begin
           if ($signed({{(32 - ROW_W) {1'b0}}, pr_row}) == lr) begin
-            col_d = (gj >= lr) ? dbuf_q[entry_of(lr, gj)] : dbuf_q[entry_of(gj, lr)];
+            col_d = (gj >= lr) ? dbuf[FLT_W*entry_of(lr, gj)+:FLT_W] :
+                dbuf[FLT_W*entry_of(gj, lr)+:FLT_W];
           end
         end
       end
@@ -598,7 +621,7 @@ module nkr_inv_rows #(
   // The diagonal is real
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] pr_dll_slot = cap_row_base[pr_row];
-  wire [FLT_W-1:0] pr_dll = dbuf_q[pr_dll_slot[SLOT_W-1:0]];
+  wire [FLT_W-1:0] pr_dll = dbuf[FLT_W*pr_dll_slot[SLOT_W-1:0]+:FLT_W];
   /* verilator lint_on UNUSEDSIGNAL */
   integer pk;
 

@@ -7,37 +7,52 @@ module nkr_post #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    cfg_root,
-    cfg_parent_en,
-    cfg_child_en,
-    cfg_merge_timeout,
-    mac_re_valid,
-    mac_re_part,
-    mac_re_tag,
-    mac_re_flags,
-    mac_re_meta,
-    mac_re_snap,
-    lnk_c0_det_valid,
-    post_c0_det_ready,
-    lnk_c0_det_data,
-    lnk_c0_det_last,
-    lnk_c1_det_valid,
-    post_c1_det_ready,
-    lnk_c1_det_data,
-    lnk_c1_det_last,
-    post_up_valid,
-    lnk_up_det_ready,
-    post_up_data,
-    post_up_last,
-    ul_out_tvalid,
-    ul_out_tready,
-    ul_out_tdata,
-    ul_out_tuser,
-    ul_out_tlast,
-    post_err,
-    post_cnt
+    input clk,
+    input rst_n,
+
+    // Configuration
+    input        cfg_root,
+    input        cfg_parent_en,
+    input [ 1:0] cfg_child_en,
+    input [15:0] cfg_merge_timeout,
+
+    // Detection results from mac, one a data RE
+    input                  mac_re_valid,
+    input [    PART_W-1:0] mac_re_part,
+    input [ NKR_TAG_W-1:0] mac_re_tag,
+    input [NKR_FLAG_W-1:0] mac_re_flags,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Weight shifts, DL normalization, bundle flags and the cover fields of the
+    // snapshot are not needed after detection
+    input [NKR_META_W-1:0] mac_re_meta,
+    input [NKR_SNAP_W-1:0] mac_re_snap,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Children's detector streams
+    input                   lnk_c0_det_valid,
+    output                  post_c0_det_ready,
+    input  [NKR_TREE_W-1:0] lnk_c0_det_data,
+    input                   lnk_c0_det_last,
+    input                   lnk_c1_det_valid,
+    output                  post_c1_det_ready,
+    input  [NKR_TREE_W-1:0] lnk_c1_det_data,
+    input                   lnk_c1_det_last,
+
+    // Detector stream to the parent
+    output                  post_up_valid,
+    input                   lnk_up_det_ready,
+    output [NKR_TREE_W-1:0] post_up_data,
+    output                  post_up_last,
+
+    // Uplink output, root
+    output                         ul_out_tvalid,
+    input                          ul_out_tready,
+    output [       NKR_BEAT_W-1:0] ul_out_tdata,
+    output [NKR_UL_OUT_USER_W-1:0] ul_out_tuser,
+    output                         ul_out_tlast,
+
+    output [NKR_ERR_W-1:0] post_err,
+    output [NKR_CNT_W-1:0] post_cnt
 );
 
   `include "nkr_defs.vh"
@@ -50,8 +65,9 @@ module nkr_post #(
   localparam SIDE_W = NKR_K_W + 2 * NKR_PRB_W + (NKR_SCALE_W + NKR_UF16_W) * NKR_LAYERS +
       NKR_UF16_W;
   localparam STAMP_W = 16;
+  localparam REF_W = 5;
   localparam CREC_W = PART_W + NKR_TAG_W + NKR_FLAG_W;
-  localparam LREC_W = CREC_W + SIDE_W + STAMP_W;
+  localparam LREC_W = CREC_W + REF_W + STAMP_W;
   localparam ROOT_W = NKR_BEAT_W + NKR_UL_OUT_USER_W + 1;
   localparam OUT_W = (ROOT_W > CREC_W) ? ROOT_W : CREC_W;
 
@@ -62,6 +78,14 @@ module nkr_post #(
   localparam OUT_DEPTH = 64;
   localparam OUT_ADDR_W = 6;
 
+  // A bundle spans at least 12 REs, so the 256 REs of the alignment buffer
+  // and the merge stages hold at most 23 bundles. The remaining entries cover
+  // the extra runs at symbol and PRB range edges.
+  localparam SIDE_DEPTH = 32;
+  localparam [REF_W-1:0] SIDE_ONE = 1;
+  localparam integer SIDE_FORCE_I = SIDE_DEPTH - 4;
+  localparam [REF_W-1:0] SIDE_FORCE = SIDE_FORCE_I[REF_W-1:0];
+
   // The merge treats the head as timed out this close to a full buffer, so
   // the buffer drains as fast as mac fills it.
   localparam [ALIGN_ADDR_W:0] ALIGN_FORCE = ALIGN_DEPTH - 8;
@@ -70,53 +94,6 @@ module nkr_post #(
   localparam [NKR_FLAG_W-1:0] COUNT_FLAGS = (16'd1 << NKR_FL_NO_WEIGHTS) |
       (16'd1 << NKR_FL_INVALID) | (16'd1 << NKR_FL_GEN_MISM) | (16'd1 << NKR_FL_FRAMING) |
       (16'd1 << NKR_FL_MERGE_TO) | (16'd1 << NKR_FL_RANGE);
-
-  input clk;
-  input rst_n;
-
-  // Configuration
-  input cfg_root;
-  input cfg_parent_en;
-  input [1:0] cfg_child_en;
-  input [15:0] cfg_merge_timeout;
-
-  // Detection results from mac, one a data RE
-  input mac_re_valid;
-  input [PART_W-1:0] mac_re_part;
-  input [NKR_TAG_W-1:0] mac_re_tag;
-  input [NKR_FLAG_W-1:0] mac_re_flags;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Weight shifts, DL normalization, bundle flags and the cover fields of the
-  // snapshot are not needed after detection
-  input [NKR_META_W-1:0] mac_re_meta;
-  input [NKR_SNAP_W-1:0] mac_re_snap;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Children's detector streams
-  input lnk_c0_det_valid;
-  output post_c0_det_ready;
-  input [NKR_TREE_W-1:0] lnk_c0_det_data;
-  input lnk_c0_det_last;
-  input lnk_c1_det_valid;
-  output post_c1_det_ready;
-  input [NKR_TREE_W-1:0] lnk_c1_det_data;
-  input lnk_c1_det_last;
-
-  // Detector stream to the parent
-  output post_up_valid;
-  input lnk_up_det_ready;
-  output [NKR_TREE_W-1:0] post_up_data;
-  output post_up_last;
-
-  // Uplink output, root
-  output ul_out_tvalid;
-  input ul_out_tready;
-  output [NKR_BEAT_W-1:0] ul_out_tdata;
-  output [NKR_UL_OUT_USER_W-1:0] ul_out_tuser;
-  output ul_out_tlast;
-
-  output [NKR_ERR_W-1:0] post_err;
-  output [NKR_CNT_W-1:0] post_cnt;
 
   // --------------------------------------------------------------------------
   // Cycle count for the merge timeout
@@ -132,7 +109,7 @@ module nkr_post #(
   end
 
   // --------------------------------------------------------------------------
-  // Input stage and alignment buffer
+  // Input stage
   // --------------------------------------------------------------------------
   wire [SIDE_W-1:0] in_side;
   wire [NKR_SCALE_W*NKR_LAYERS-1:0] in_bias;
@@ -157,8 +134,10 @@ module nkr_post #(
     mac_re_snap[NKR_SNAP_K_LSB+:NKR_K_W]
   };
 
-  reg              in_valid_q;
-  reg [LREC_W-1:0] in_rec_q;
+  reg               in_valid_q;
+  reg [ CREC_W-1:0] in_rec_q;
+  reg [STAMP_W-1:0] in_stamp_q;
+  reg [ SIDE_W-1:0] in_side_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,11 +149,75 @@ module nkr_post #(
 
   always @(posedge clk) begin
     if (mac_re_valid) begin
-      in_rec_q <= {post_now_q, in_side, mac_re_flags, mac_re_tag, mac_re_part};
+      in_rec_q   <= {mac_re_flags, mac_re_tag, mac_re_part};
+      in_stamp_q <= post_now_q;
+      in_side_q  <= in_side;
     end
   end
 
-  wire                  align_wr_ready;
+  // --------------------------------------------------------------------------
+  // Side table
+  // --------------------------------------------------------------------------
+  // Every run of REs with equal side fields gets one entry, and the
+  // alignment buffer keeps only its index. Entries are freed in order as the
+  // merge reads them, from the oldest one still referenced.
+  wire              mrg_ref_valid;
+  wire [ REF_W-1:0] mrg_ref;
+
+  reg               side_last_valid_q;
+  reg  [SIDE_W-1:0] side_last_q;
+  reg  [ REF_W-1:0] side_last_ref_q;
+  reg  [ REF_W-1:0] side_next_q;
+
+  wire              align_wr_ready;
+  wire              side_new = !side_last_valid_q || in_side_q != side_last_q;
+  wire              side_room = side_next_q != mrg_ref;
+  wire              side_ok = !side_new || side_room;
+  wire              side_write = in_valid_q && side_new && side_room && align_wr_ready;
+  wire [ REF_W-1:0] side_used = side_next_q - mrg_ref;
+  wire [ REF_W-1:0] in_ref = side_new ? side_next_q : side_last_ref_q;
+
+  // The merge treats its head as late once the table runs low
+  wire              side_full = !side_room || side_used >= SIDE_FORCE;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_last_valid_q <= 1'b0;
+      side_last_ref_q   <= {REF_W{1'b0}};
+      side_next_q       <= SIDE_ONE;
+    end else if (side_write) begin
+      side_last_valid_q <= 1'b1;
+      side_last_ref_q   <= side_next_q;
+      side_next_q       <= side_next_q + SIDE_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (side_write) begin
+      side_last_q <= in_side_q;
+    end
+  end
+
+  wire [SIDE_W-1:0] mrg_side;
+
+  nkr_ram_1r1w #(
+      .WIDTH (SIDE_W),
+      .DEPTH (SIDE_DEPTH),
+      .ADDR_W(REF_W)
+  ) u_side (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (side_write),
+      .wr_addr(side_next_q),
+      .wr_data(in_side_q),
+      .rd_en  (mrg_ref_valid),
+      .rd_addr(mrg_ref),
+      .rd_data(mrg_side)
+  );
+
+  // --------------------------------------------------------------------------
+  // Alignment buffer
+  // --------------------------------------------------------------------------
   wire                  align_rd_valid;
   wire                  align_rd_ready;
   wire [    LREC_W-1:0] align_rd_data;
@@ -187,26 +230,52 @@ module nkr_post #(
   ) u_align (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(in_valid_q),
+      .wr_valid(in_valid_q && side_ok),
       .wr_ready(align_wr_ready),
-      .wr_data (in_rec_q),
+      .wr_data ({in_stamp_q, in_ref, in_rec_q}),
       .rd_valid(align_rd_valid),
       .rd_ready(align_rd_ready),
       .rd_data (align_rd_data),
       .count   (align_count)
   );
 
-  wire              align_drop = in_valid_q && !align_wr_ready;
+  wire              align_drop = in_valid_q && !(align_wr_ready && side_ok);
+
+  // The merge pops a two-entry register FIFO, and the alignment RAM refills
+  // it from registered state. This keeps the merge decision off the read
+  // enables of the RAM macros.
+  wire              loc_valid;
+  wire              loc_ready;
+  wire [LREC_W-1:0] loc_data;
+  wire [       1:0] loc_count;
+
+  nkr_fifo #(
+      .WIDTH (LREC_W),
+      .DEPTH (2),
+      .ADDR_W(1)
+  ) u_align_head (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(align_rd_valid),
+      .wr_ready(align_rd_ready),
+      .wr_data (align_rd_data),
+      .rd_valid(loc_valid),
+      .rd_ready(loc_ready),
+      .rd_data (loc_data),
+      .count   (loc_count)
+  );
+
+  wire [ALIGN_ADDR_W:0] align_level = align_count + {{(ALIGN_ADDR_W - 1) {1'b0}}, loc_count};
 
   // --------------------------------------------------------------------------
   // Children
   // --------------------------------------------------------------------------
-  wire              c0_rec_valid;
-  wire              c0_rec_ready;
-  wire [CREC_W-1:0] c0_rec_data;
-  wire              c1_rec_valid;
-  wire              c1_rec_ready;
-  wire [CREC_W-1:0] c1_rec_data;
+  wire                  c0_rec_valid;
+  wire                  c0_rec_ready;
+  wire [    CREC_W-1:0] c0_rec_data;
+  wire                  c1_rec_valid;
+  wire                  c1_rec_ready;
+  wire [    CREC_W-1:0] c1_rec_data;
 
   nkr_post_unpack #(
       .NKR_ANTENNAS(NKR_ANTENNAS),
@@ -289,39 +358,40 @@ module nkr_post #(
   wire [    PART_W-1:0] mrg_part;
   wire [ NKR_TAG_W-1:0] mrg_tag;
   wire [NKR_FLAG_W-1:0] mrg_flags;
-  wire [    SIDE_W-1:0] mrg_side;
   wire                  mrg_stale_err;
   wire                  mrg_merge_to_err;
 
   nkr_post_merge #(
       .NKR_ANTENNAS(NKR_ANTENNAS),
       .NKR_LAYERS  (NKR_LAYERS),
-      .NKR_PRBS    (NKR_PRBS)
+      .NKR_PRBS    (NKR_PRBS),
+      .REF_W       (REF_W)
   ) u_merge (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_child_en     (cfg_child_en),
-      .cfg_merge_timeout(cfg_merge_timeout),
-      .post_now         (post_now_q),
-      .post_loc_valid   (align_rd_valid),
-      .post_loc_ready   (align_rd_ready),
-      .post_loc_data    (align_rd_data),
-      .post_loc_full    (align_count >= ALIGN_FORCE),
-      .post_c0_queued   (c0_count != {(CHILD_ADDR_W + 1) {1'b0}}),
-      .post_c0_valid    (c0_head_valid),
-      .post_c0_ready    (c0_head_ready),
-      .post_c0_data     (c0_head_data),
-      .post_c1_queued   (c1_count != {(CHILD_ADDR_W + 1) {1'b0}}),
-      .post_c1_valid    (c1_head_valid),
-      .post_c1_ready    (c1_head_ready),
-      .post_c1_data     (c1_head_data),
-      .post_mrg_valid   (mrg_valid),
-      .post_mrg_part    (mrg_part),
-      .post_mrg_tag     (mrg_tag),
-      .post_mrg_flags   (mrg_flags),
-      .post_mrg_side    (mrg_side),
-      .post_stale_err   (mrg_stale_err),
-      .post_merge_to_err(mrg_merge_to_err)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_child_en      (cfg_child_en),
+      .cfg_merge_timeout (cfg_merge_timeout),
+      .post_now          (post_now_q),
+      .post_loc_valid    (loc_valid),
+      .post_loc_ready    (loc_ready),
+      .post_loc_data     (loc_data),
+      .post_loc_full     (align_level >= ALIGN_FORCE || side_full),
+      .post_c0_queued    (c0_count != {(CHILD_ADDR_W + 1) {1'b0}}),
+      .post_c0_valid     (c0_head_valid),
+      .post_c0_ready     (c0_head_ready),
+      .post_c0_data      (c0_head_data),
+      .post_c1_queued    (c1_count != {(CHILD_ADDR_W + 1) {1'b0}}),
+      .post_c1_valid     (c1_head_valid),
+      .post_c1_ready     (c1_head_ready),
+      .post_c1_data      (c1_head_data),
+      .post_mrg_valid    (mrg_valid),
+      .post_mrg_part     (mrg_part),
+      .post_mrg_tag      (mrg_tag),
+      .post_mrg_flags    (mrg_flags),
+      .post_mrg_ref_valid(mrg_ref_valid),
+      .post_mrg_ref      (mrg_ref),
+      .post_stale_err    (mrg_stale_err),
+      .post_merge_to_err (mrg_merge_to_err)
   );
 
   // --------------------------------------------------------------------------

@@ -5,32 +5,43 @@
 module nkr_post_merge #(
     parameter NKR_ANTENNAS = 64,
     parameter NKR_LAYERS   = 16,
-    parameter NKR_PRBS     = 273
+    parameter NKR_PRBS     = 273,
+    parameter REF_W        = 5
 ) (
-    clk,
-    rst_n,
-    cfg_child_en,
-    cfg_merge_timeout,
-    post_now,
-    post_loc_valid,
-    post_loc_ready,
-    post_loc_data,
-    post_loc_full,
-    post_c0_queued,
-    post_c0_valid,
-    post_c0_ready,
-    post_c0_data,
-    post_c1_queued,
-    post_c1_valid,
-    post_c1_ready,
-    post_c1_data,
-    post_mrg_valid,
-    post_mrg_part,
-    post_mrg_tag,
-    post_mrg_flags,
-    post_mrg_side,
-    post_stale_err,
-    post_merge_to_err
+    input               clk,
+    input               rst_n,
+    input [        1:0] cfg_child_en,
+    input [       15:0] cfg_merge_timeout,
+    input [STAMP_W-1:0] post_now,
+
+    // Alignment buffer head
+    input               post_loc_valid,
+    output              post_loc_ready,
+    input  [LREC_W-1:0] post_loc_data,
+    input               post_loc_full,
+
+    // Child heads, and whether a child queue holds anything at all
+    input               post_c0_queued,
+    input               post_c0_valid,
+    output              post_c0_ready,
+    input  [CREC_W-1:0] post_c0_data,
+    input               post_c1_queued,
+    input               post_c1_valid,
+    output              post_c1_ready,
+    input  [CREC_W-1:0] post_c1_data,
+
+    // Merged RE
+    output                  post_mrg_valid,
+    output [    PART_W-1:0] post_mrg_part,
+    output [ NKR_TAG_W-1:0] post_mrg_tag,
+    output [NKR_FLAG_W-1:0] post_mrg_flags,
+
+    // Side table read, a cycle ahead of the merged RE
+    output             post_mrg_ref_valid,
+    output [REF_W-1:0] post_mrg_ref,
+
+    output post_stale_err,
+    output post_merge_to_err
 );
 
   `include "nkr_defs.vh"
@@ -39,50 +50,16 @@ module nkr_post_merge #(
   // --------------------------------------------------------------------------
   // Record layouts
   // --------------------------------------------------------------------------
-  // Child record {flags, tag, partials}. Local record {stamp, side, flags,
-  // tag, partials}, where side carries what the root needs after the merge.
+  // Child record {flags, tag, partials}. Local record {stamp, ref, flags,
+  // tag, partials}, where ref points at the bundle's entry in the side table.
   localparam PART_W = NKR_PART_CW * NKR_LAYERS;
-  localparam SIDE_W = NKR_K_W + 2 * NKR_PRB_W + (NKR_SCALE_W + NKR_UF16_W) * NKR_LAYERS +
-      NKR_UF16_W;
   localparam STAMP_W = 16;
   localparam CREC_W = PART_W + NKR_TAG_W + NKR_FLAG_W;
-  localparam LREC_W = CREC_W + SIDE_W + STAMP_W;
+  localparam LREC_W = CREC_W + REF_W + STAMP_W;
   localparam TAG_LSB = PART_W;
   localparam FLAGS_LSB = PART_W + NKR_TAG_W;
-  localparam SIDE_LSB = CREC_W;
-  localparam STAMP_LSB = CREC_W + SIDE_W;
-
-  input clk;
-  input rst_n;
-  input [1:0] cfg_child_en;
-  input [15:0] cfg_merge_timeout;
-  input [STAMP_W-1:0] post_now;
-
-  // Alignment buffer head
-  input post_loc_valid;
-  output post_loc_ready;
-  input [LREC_W-1:0] post_loc_data;
-  input post_loc_full;
-
-  // Child heads, and whether a child queue holds anything at all
-  input post_c0_queued;
-  input post_c0_valid;
-  output post_c0_ready;
-  input [CREC_W-1:0] post_c0_data;
-  input post_c1_queued;
-  input post_c1_valid;
-  output post_c1_ready;
-  input [CREC_W-1:0] post_c1_data;
-
-  // Merged RE
-  output post_mrg_valid;
-  output [PART_W-1:0] post_mrg_part;
-  output [NKR_TAG_W-1:0] post_mrg_tag;
-  output [NKR_FLAG_W-1:0] post_mrg_flags;
-  output [SIDE_W-1:0] post_mrg_side;
-
-  output post_stale_err;
-  output post_merge_to_err;
+  localparam REF_LSB = CREC_W;
+  localparam STAMP_LSB = CREC_W + REF_W;
 
   // --------------------------------------------------------------------------
   // Tag order
@@ -165,12 +142,15 @@ module nkr_post_merge #(
   reg mrg_valid_s1;
   reg mrg_stale_s1;
   reg mrg_late_s1;
+  reg mrg_use_loc_s1;
+  reg mrg_use_c0_s1;
+  reg mrg_use_c1_s1;
   reg [PART_W-1:0] mrg_loc_part_s1;
   reg [PART_W-1:0] mrg_c0_part_s1;
   reg [PART_W-1:0] mrg_c1_part_s1;
   reg [NKR_TAG_W-1:0] mrg_tag_s1;
   reg [NKR_FLAG_W-1:0] mrg_flags_s1;
-  reg [SIDE_W-1:0] mrg_side_s1;
+  reg [REF_W-1:0] mrg_ref_s1;
 
   localparam [NKR_FLAG_W-1:0] MERGE_TO_FLAG = 16'd1 << NKR_FL_MERGE_TO;
 
@@ -181,25 +161,40 @@ module nkr_post_merge #(
     if (!rst_n) begin
       mrg_valid_s1 <= 1'b0;
       mrg_stale_s1 <= 1'b0;
-      mrg_late_s1  <= 1'b0;
+      mrg_late_s1 <= 1'b0;
+      mrg_use_loc_s1 <= 1'b0;
+      mrg_use_c0_s1 <= 1'b0;
+      mrg_use_c1_s1 <= 1'b0;
+      mrg_ref_s1 <= {REF_W{1'b0}};
     end else begin
       mrg_valid_s1 <= mrg_take;
       mrg_stale_s1 <= c0_drop_stale || c1_drop_stale;
-      mrg_late_s1  <= mrg_take && mrg_missing;
+      mrg_late_s1 <= mrg_take && mrg_missing;
+      mrg_use_loc_s1 <= !mrg_missing;
+      mrg_use_c0_s1 <= c0_match && !mrg_missing;
+      mrg_use_c1_s1 <= c1_match && !mrg_missing;
+      if (mrg_take) begin
+        mrg_ref_s1 <= post_loc_data[REF_LSB+:REF_W];
+      end
     end
+  end
+
+  // The partials are sampled every cycle and masked in stage 2 by the
+  // registered decision, so the decision drives no enable of the 2,300
+  // partial bits.
+  always @(posedge clk) begin
+    mrg_loc_part_s1 <= post_loc_data[PART_W-1:0];
+    mrg_c0_part_s1  <= post_c0_data[PART_W-1:0];
+    mrg_c1_part_s1  <= post_c1_data[PART_W-1:0];
   end
 
   // An incomplete RE goes on as zeros with its own flags and MERGE_TO, so
   // the result does not depend on which children happened to match.
   always @(posedge clk) begin
     if (mrg_take) begin
-      mrg_loc_part_s1 <= mrg_missing ? {PART_W{1'b0}} : post_loc_data[PART_W-1:0];
-      mrg_c0_part_s1 <= (c0_match && !mrg_missing) ? post_c0_data[PART_W-1:0] : {PART_W{1'b0}};
-      mrg_c1_part_s1 <= (c1_match && !mrg_missing) ? post_c1_data[PART_W-1:0] : {PART_W{1'b0}};
       mrg_tag_s1 <= loc_tag;
       mrg_flags_s1    <= post_loc_data[FLAGS_LSB+:NKR_FLAG_W] |
           (mrg_missing ? MERGE_TO_FLAG : (mrg_c0_flags | mrg_c1_flags));
-      mrg_side_s1 <= post_loc_data[SIDE_LSB+:SIDE_W];
     end
   end
 
@@ -210,15 +205,17 @@ module nkr_post_merge #(
   reg  [    PART_W-1:0] mrg_part_s2;
   reg  [ NKR_TAG_W-1:0] mrg_tag_s2;
   reg  [NKR_FLAG_W-1:0] mrg_flags_s2;
-  reg  [    SIDE_W-1:0] mrg_side_s2;
   wire [    PART_W-1:0] mrg_sum_s1;
 
   genvar part;
   generate
     for (part = 0; part < 2 * NKR_LAYERS; part = part + 1) begin : g_sum
-      wire [NKR_PART_W-1:0] loc_s1 = mrg_loc_part_s1[NKR_PART_W*part+:NKR_PART_W];
-      wire [NKR_PART_W-1:0] c0_s1 = mrg_c0_part_s1[NKR_PART_W*part+:NKR_PART_W];
-      wire [NKR_PART_W-1:0] c1_s1 = mrg_c1_part_s1[NKR_PART_W*part+:NKR_PART_W];
+      wire [NKR_PART_W-1:0] loc_s1 = mrg_loc_part_s1[NKR_PART_W*part+:NKR_PART_W] &
+          {NKR_PART_W{mrg_use_loc_s1}};
+      wire [NKR_PART_W-1:0] c0_s1 = mrg_c0_part_s1[NKR_PART_W*part+:NKR_PART_W] &
+          {NKR_PART_W{mrg_use_c0_s1}};
+      wire [NKR_PART_W-1:0] c1_s1 = mrg_c1_part_s1[NKR_PART_W*part+:NKR_PART_W] &
+          {NKR_PART_W{mrg_use_c1_s1}};
 
       assign mrg_sum_s1[NKR_PART_W*part+:NKR_PART_W] = loc_s1 + c0_s1 + c1_s1;
     end
@@ -237,16 +234,16 @@ module nkr_post_merge #(
       mrg_part_s2  <= mrg_sum_s1;
       mrg_tag_s2   <= mrg_tag_s1;
       mrg_flags_s2 <= mrg_flags_s1;
-      mrg_side_s2  <= mrg_side_s1;
     end
   end
 
-  assign post_mrg_valid    = mrg_valid_s2;
-  assign post_mrg_part     = mrg_part_s2;
-  assign post_mrg_tag      = mrg_tag_s2;
-  assign post_mrg_flags    = mrg_flags_s2;
-  assign post_mrg_side     = mrg_side_s2;
-  assign post_stale_err    = mrg_stale_s1;
-  assign post_merge_to_err = mrg_late_s1;
+  assign post_mrg_valid     = mrg_valid_s2;
+  assign post_mrg_part      = mrg_part_s2;
+  assign post_mrg_tag       = mrg_tag_s2;
+  assign post_mrg_flags     = mrg_flags_s2;
+  assign post_mrg_ref_valid = mrg_valid_s1;
+  assign post_mrg_ref       = mrg_ref_s1;
+  assign post_stale_err     = mrg_stale_s1;
+  assign post_merge_to_err  = mrg_late_s1;
 
 endmodule

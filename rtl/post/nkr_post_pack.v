@@ -7,19 +7,25 @@ module nkr_post_pack #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    post_pack_room,
-    post_pack_add,
-    post_pack_word,
-    post_pack_level,
-    post_pack_head_valid,
-    post_pack_head_part,
-    post_pack_pop,
-    post_up_valid,
-    lnk_up_det_ready,
-    post_up_data,
-    post_up_last
+    input clk,
+    input rst_n,
+
+    // REs as they enter the output buffer, while there is room for a frame
+    output                            post_pack_room,
+    input                             post_pack_add,
+    input  [NKR_TAG_W+NKR_FLAG_W-1:0] post_pack_word,
+    input  [                     6:0] post_pack_level,
+
+    // Output buffer head
+    input               post_pack_head_valid,
+    input  [PART_W-1:0] post_pack_head_part,
+    output              post_pack_pop,
+
+    // Detector stream to the parent
+    output                  post_up_valid,
+    input                   lnk_up_det_ready,
+    output [NKR_TREE_W-1:0] post_up_data,
+    output                  post_up_last
 );
 
   `include "nkr_defs.vh"
@@ -40,26 +46,6 @@ module nkr_post_pack #(
   // and every earlier frame has left, so the link carries full frames at line
   // rate and a burst's last REs still leave.
   localparam [3:0] FLUSH_IDLE = 4'd8;
-
-  input clk;
-  input rst_n;
-
-  // REs as they enter the output buffer, while there is room for a frame
-  output post_pack_room;
-  input post_pack_add;
-  input [NKR_TAG_W+NKR_FLAG_W-1:0] post_pack_word;
-  input [6:0] post_pack_level;
-
-  // Output buffer head
-  input post_pack_head_valid;
-  input [PART_W-1:0] post_pack_head_part;
-  output post_pack_pop;
-
-  // Detector stream to the parent
-  output post_up_valid;
-  input lnk_up_det_ready;
-  output [NKR_TREE_W-1:0] post_up_data;
-  output post_up_last;
 
   // --------------------------------------------------------------------------
   // Tag beat assembly

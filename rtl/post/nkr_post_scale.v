@@ -7,17 +7,21 @@ module nkr_post_scale #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    post_mrg_valid,
-    post_mrg_part,
-    post_mrg_tag,
-    post_mrg_flags,
-    post_mrg_side,
-    post_out_valid,
-    post_out_data,
-    post_out_user,
-    post_out_last
+    input clk,
+    input rst_n,
+
+    // Merged RE
+    input                  post_mrg_valid,
+    input [    PART_W-1:0] post_mrg_part,
+    input [ NKR_TAG_W-1:0] post_mrg_tag,
+    input [NKR_FLAG_W-1:0] post_mrg_flags,
+    input [    SIDE_W-1:0] post_mrg_side,
+
+    // Output beat
+    output                         post_out_valid,
+    output [       NKR_BEAT_W-1:0] post_out_data,
+    output [NKR_UL_OUT_USER_W-1:0] post_out_user,
+    output                         post_out_last
 );
 
   `include "nkr_defs.vh"
@@ -49,22 +53,6 @@ module nkr_post_scale #(
       (16'd1 << NKR_FL_INVALID) | (16'd1 << NKR_FL_GEN_MISM) | (16'd1 << NKR_FL_FRAMING) |
       (16'd1 << NKR_FL_MERGE_TO) | (16'd1 << NKR_FL_RANGE);
   localparam [NKR_FLAG_W-1:0] OUT_SAT_FLAG = 16'd1 << NKR_FL_OUT_SAT;
-
-  input clk;
-  input rst_n;
-
-  // Merged RE
-  input post_mrg_valid;
-  input [PART_W-1:0] post_mrg_part;
-  input [NKR_TAG_W-1:0] post_mrg_tag;
-  input [NKR_FLAG_W-1:0] post_mrg_flags;
-  input [SIDE_W-1:0] post_mrg_side;
-
-  // Output beat
-  output post_out_valid;
-  output [NKR_BEAT_W-1:0] post_out_data;
-  output [NKR_UL_OUT_USER_W-1:0] post_out_user;
-  output post_out_last;
 
   // --------------------------------------------------------------------------
   // Valid pipe

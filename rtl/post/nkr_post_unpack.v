@@ -7,15 +7,22 @@ module nkr_post_unpack #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    lnk_det_valid,
-    post_det_ready,
-    lnk_det_data,
-    lnk_det_last,
-    post_crec_valid,
-    post_crec_ready,
-    post_crec_data
+    input clk,
+    input rst_n,
+
+    // Detector stream from the link
+    input                   lnk_det_valid,
+    output                  post_det_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bits above the RE count of the tag beat carry no field
+    input  [NKR_TREE_W-1:0] lnk_det_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input                   lnk_det_last,
+
+    // Child REs {flags, tag, partials}
+    output              post_crec_valid,
+    input               post_crec_ready,
+    output [CREC_W-1:0] post_crec_data
 );
 
   `include "nkr_defs.vh"
@@ -35,23 +42,6 @@ module nkr_post_unpack #(
   localparam RE_PAD_W = RE_BEATS * NKR_TREE_W;
   localparam CREC_W = PART_W + NKR_TAG_W + NKR_FLAG_W;
   localparam WORD_USED_W = NKR_TAG_W + NKR_FLAG_W;
-
-  input clk;
-  input rst_n;
-
-  // Detector stream from the link
-  input lnk_det_valid;
-  output post_det_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Bits above the RE count of the tag beat carry no field
-  input [NKR_TREE_W-1:0] lnk_det_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input lnk_det_last;
-
-  // Child REs {flags, tag, partials}
-  output post_crec_valid;
-  input post_crec_ready;
-  output [CREC_W-1:0] post_crec_data;
 
   // --------------------------------------------------------------------------
   // Frame position

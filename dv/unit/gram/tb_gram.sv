@@ -154,7 +154,7 @@ module tb_gram_h #(
     int          bundle;
     logic [43:0] snap;
     logic [15:0] flags;
-    logic [47:0] resid;
+    logic [NKR_RESID_W-1:0] resid;
     logic [15:0] dof;
     logic [43:0] body[NSC];
   } frame_t;
@@ -299,7 +299,7 @@ module tb_gram_h #(
     frame.bundle = bundle;
     frame.snap   = make_snap(cfg_id);
     frame.flags  = 16'(next_random()) & 16'h0024;
-    frame.resid  = {16'(next_random()), 32'(next_random())};
+    frame.resid  = NKR_RESID_W'({next_random(), next_random()});
     frame.dof    = 16'(next_random());
     zero_body(gram);
     if (kind == 0) begin
@@ -349,7 +349,7 @@ module tb_gram_h #(
     f.bundle = bundle;
     f.snap   = make_snap(cfg_id);
     f.flags  = 16'(next_random()) & 16'h0004;
-    f.resid  = {16'(next_random()), 32'(next_random())};
+    f.resid  = NKR_RESID_W'({next_random(), next_random()});
     f.dof    = 16'(next_random());
     return f;
   endfunction
@@ -471,7 +471,7 @@ module tb_gram_h #(
         got.resid  = data[NKR_BT_RESID_LSB+:NKR_RESID_W];
         got.dof    = data[NKR_BT_DOF_LSB+:NKR_DOF_W];
         zero_body(got.body);
-        if (data[255:151] != '0) error("tag beat spare bits set");
+        if ((data >> (NKR_BT_DOF_LSB + NKR_DOF_W)) != '0) error("tag beat spare bits set");
       end else begin
         for (int m = 0; m < NKR_GB_PER_BEAT; m++) begin
           got.body[(out_beat-1)*NKR_GB_PER_BEAT+m] = data[m*NKR_GRAM_W+:NKR_GRAM_W];
@@ -562,8 +562,7 @@ module tb_gram_h #(
         (inc1 ? c1.flags : 16'd0);
     m.flags[NKR_BF_INCOMPLETE] = m.flags[NKR_BF_INCOMPLETE] || incomplete;
     m.flags[NKR_BF_CFG_MISM] = m.flags[NKR_BF_CFG_MISM] || cfg_mism;
-    m.resid = (has_local ? local_f.resid : 48'd0) + (inc0 ? c0.resid : 48'd0) +
-        (inc1 ? c1.resid : 48'd0);
+    m.resid = (has_local ? local_f.resid : '0) + (inc0 ? c0.resid : '0) + (inc1 ? c1.resid : '0);
     m.dof = (has_local ? local_f.dof : 16'd0) + (inc0 ? c0.dof : 16'd0) + (inc1 ? c1.dof : 16'd0);
     if (has_local) m.body = local_f.body;
     else zero_body(m.body);
@@ -898,8 +897,8 @@ module tb_gram;
   logic clk;
   int   seed;
   logic start;
-  logic done  [4];
-  int   errors[4];
+  logic done  [5];
+  int   errors[5];
 
   initial begin
     clk = 1'b0;
@@ -958,17 +957,31 @@ module tb_gram;
       .errors(errors[3])
   );
 
+  // The single-chip reference build of the two-chip tree
+  tb_gram_h #(
+      .NKR_ANTENNAS(128),
+      .NKR_LAYERS  (16),
+      .SEED_OFS    (5),
+      .NAME        ("A128 K16")
+  ) u_a128 (
+      .clk   (clk),
+      .start (start),
+      .seed  (seed),
+      .done  (done[4]),
+      .errors(errors[4])
+  );
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     start = 1'b0;
     #20;
     start = 1'b1;
-    wait (done[0] && done[1] && done[2] && done[3]);
-    if (errors[0] + errors[1] + errors[2] + errors[3] == 0) begin
+    wait (done[0] && done[1] && done[2] && done[3] && done[4]);
+    if (errors[0] + errors[1] + errors[2] + errors[3] + errors[4] == 0) begin
       $display("PASS tb_gram");
     end else begin
-      $display("FAIL tb_gram: errors %0d %0d %0d %0d (K16, K8, K4, A16)", errors[0], errors[1],
-               errors[2], errors[3]);
+      $display("FAIL tb_gram: errors %0d %0d %0d %0d %0d (K16, K8, K4, A16, A128)", errors[0],
+               errors[1], errors[2], errors[3], errors[4]);
     end
     $finish;
   end

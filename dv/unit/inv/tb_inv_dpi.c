@@ -262,7 +262,7 @@ int tb_inv_make_bundle(int model, int k, int zf, int f, double level, double con
   in->dof = (uint32_t)(TB_ANT * (24 - (k < 24 ? k : 23)));
   in->resid = (int64_t)llround(sigma2 * 16.0 * in->dof);
   if (snr_db > 200.0) in->resid = 0;
-  if (in->resid > (1ll << 47) - 1) in->resid = (1ll << 47) - 1;
+  if (in->resid > (1ll << (NKR_INV_RESID_W - 1)) - 1) in->resid = (1ll << (NKR_INV_RESID_W - 1)) - 1;
   in->gen = (uint32_t)gen & 0x7FFFF;
   in->bundle = (uint32_t)bundle & 0xFF;
   in->snap = (uint64_t)(k & 31) | (4ull << 5) | (2ull << 8) | ((uint64_t)(f & 7) << 11) |

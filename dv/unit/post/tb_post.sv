@@ -298,13 +298,16 @@ module tb_post;
     endcase
   endfunction
 
+  // Metadata and snapshot are per bundle, so they change after a run of
+  // 12 to 48 REs.
+  int bundle_left = 0;
+  bit short_runs = 0;
+  bit [NKR_META_W-1:0] bundle_meta;
+  bit [NKR_SNAP_W-1:0] bundle_snap;
+
   function automatic local_re_t random_local(int sc);
     local_re_t re;
     int part_profile = pick(10);
-    int bias_profile = pick(10);
-    int k;
-    int count;
-    int first;
     re = '{default: 0};
     re.tag = make_tag(sc);
 
@@ -312,6 +315,28 @@ module tb_post;
     for (int i = 0; i < 2 * NKR_LAYERS; i++) begin
       re.part[24*i+:24] = random_part_value(part_profile < 4 ? 0 : part_profile - 3);
     end
+
+    if (bundle_left == 0) begin
+      random_bundle(sc);
+      bundle_left = short_runs ? 1 : 12 + pick(37);
+    end
+    bundle_left--;
+    re.meta = bundle_meta;
+    re.snap = bundle_snap;
+
+    // Flags, sometimes ones that zero the RE
+    re.flags = next_random() & 16'h0370;
+    if (chance(12)) re.flags |= 16'(1) << ((pick(5) == 4) ? 11 : pick(4));
+    return re;
+  endfunction
+
+  function automatic void random_bundle(int sc);
+    local_re_t re;
+    int bias_profile = pick(10);
+    int k;
+    int count;
+    int first;
+    re = '{default: 0};
 
     // Metadata: every field random, the bias by profile
     repeat (NKR_META_W / 32 + 1) re.meta = (re.meta << 32) | next_random();
@@ -347,14 +372,14 @@ module tb_post;
       re.meta[70*l+30+:24] = {exponent, mant};
     end
 
-    // Snapshot: K and a PRB range, sometimes ending at this subcarrier
+    // Snapshot: K and a PRB range, often ending in the PRB of this subcarrier
     k = 1 + pick(NKR_LAYERS);
     if (chance(30)) k = NKR_LAYERS;
     count = 1 + pick(NKR_PRBS);
     first = pick(NKR_PRBS - count + 1);
-    if (chance(15)) begin
-      int end_prb = (sc + 1) / 12;
-      if ((sc + 1) % 12 == 0 && end_prb >= 1 && end_prb <= NKR_PRBS) begin
+    if (chance(40)) begin
+      int end_prb = sc / 12 + 1;
+      if (end_prb <= NKR_PRBS) begin
         count = 1 + pick(end_prb);
         first = end_prb - count;
       end
@@ -363,11 +388,8 @@ module tb_post;
     re.snap[4:0] = k;
     re.snap[23:15] = first;
     re.snap[32:24] = count;
-
-    // Flags, sometimes ones that zero the RE
-    re.flags = next_random() & 16'h0370;
-    if (chance(12)) re.flags |= 16'(1) << ((pick(5) == 4) ? 11 : pick(4));
-    return re;
+    bundle_meta = re.meta;
+    bundle_snap = re.snap;
   endfunction
 
   // ==========================================================================
@@ -1253,6 +1275,42 @@ module tb_post;
     check_counts("forced merge");
   endtask
 
+  // Side fields that change with every RE, far more often than bundles do:
+  // the head is forced out before the side table fills, so nothing is lost.
+  bit side_full_seen;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (u_dut.side_full) side_full_seen = 1;
+    end
+  end
+
+  task automatic phase_side();
+    child_mode_t mode[2] = '{MODE_TOO_LATE, MODE_ON_TIME};
+    longint ovf_before = cnt_ovf;
+    side_full_seen = 0;
+    cfg_root = 1;
+    cfg_child_en = 2'b01;
+    tready_percent = 100;
+    cfg_merge_timeout = 16'hFFFF;
+    short_runs = 1;
+    bundle_left = 0;
+    next_symbol();
+    run_symbol(150, 1, 2'b01, mode, 100, 0, 1);
+    while (local_plan.size() != 0) @(posedge clk);
+    short_runs = 0;
+    bundle_left = 0;
+    repeat (400) @(posedge clk);
+    if (expect_root.size() > 32)
+      error($sformatf("%0d REs held, more than the side table", expect_root.size()));
+    cfg_merge_timeout = MERGE_TIMEOUT;
+    wait_idle(2 * MERGE_TIMEOUT);
+    if (!side_full_seen) error("side table never ran low");
+    if (cnt_ovf != ovf_before) error("REs dropped while the side table was full");
+    check_counts("side table");
+  endtask
+
   // Off the root with the parent port disabled the sums are discarded
   task automatic phase_no_parent();
     child_mode_t mode[2] = '{MODE_ON_TIME, MODE_ON_TIME};
@@ -1379,6 +1437,8 @@ module tb_post;
     phase_malformed();
     $display("tb_post: phase_force at cycle %0d", cycle);
     phase_force();
+    $display("tb_post: phase_side at cycle %0d", cycle);
+    phase_side();
     $display("tb_post: phase_wrap at cycle %0d", cycle);
     phase_wrap();
     $display("tb_post: phase_no_parent at cycle %0d", cycle);
