@@ -38,6 +38,14 @@ module nkr_mac_chk #(
     input logic                                                       dl_mac_valid,
     input logic                                                       mac_dl_ready,
     input logic                                                       mac_dl_valid,
+    input logic                                                       dl_mac_ld_valid,
+    input logic                                                       mac_dl_ld_ready,
+    input logic                                                       mac_wgen_dl_valid,
+    input logic                                                       wgen_mac_dl_done,
+    input logic                                                       wgen_mac_dl_set,
+    input logic                                                       mac_dl_lost,
+    input logic                                                       dl_mac_set,
+    input logic                                                       dl_mac_zero,
     // Internal state of the front end
     input logic [                                                1:0] set0_state,
     input logic [                                                1:0] set1_state,
@@ -46,7 +54,9 @@ module nkr_mac_chk #(
     input logic                                                       det_s0,
     input logic                                                       zero_s0,
     input logic                                                       set_s0,
-    input logic [                                                1:0] run_s0
+    input logic [                                                1:0] run_s0,
+    input logic [                                                1:0] dl_own,
+    input logic                                                       dl_s0
 );
 
   localparam int NB = NKR_ANTENNAS / 16;
@@ -88,14 +98,49 @@ module nkr_mac_chk #(
       mac_wgen_ld_set
   ));
 
-  // A load is only asked for into a set that no RE uses
+  // A load is only asked for into a set that no RE uses, or one that holds
+  // loaded downlink weights and is taken back
   a_load_into_free_set :
   assert property (@(posedge clk) disable iff (reset_seen_q)
-      mac_wgen_ld_valid |-> (mac_wgen_ld_set ? set1_state : set0_state) == SET_FREE);
+      mac_wgen_ld_valid |-> (mac_wgen_ld_set ? set1_state : set0_state) == SET_FREE
+      || (dl_own[mac_wgen_ld_set] && (mac_wgen_ld_set ? set1_state : set0_state) == SET_READY));
 
   a_done_for_loading_set :
   assert property (@(posedge clk) disable iff (reset_seen_q)
-      wgen_mac_ld_done |-> (wgen_mac_ld_set ? set1_state : set0_state) == SET_LOADING);
+      wgen_mac_ld_done |-> (wgen_mac_ld_set ? set1_state : set0_state) == SET_LOADING
+      && !dl_own[wgen_mac_ld_set]);
+
+  // --------------------------------------------------------------------------
+  // Downlink sets
+  // --------------------------------------------------------------------------
+  a_dl_one_set :
+  assert property (@(posedge clk) disable iff (reset_seen_q) dl_own != 2'b11);
+
+  a_dl_load_behind_uplink :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      mac_wgen_dl_valid |-> !mac_wgen_ld_valid && dl_own == 2'b00);
+
+  a_dl_grant_with_request :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      mac_dl_ld_ready && dl_mac_ld_valid |-> mac_wgen_dl_valid);
+
+  a_dl_done_for_own_set :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      wgen_mac_dl_done |-> dl_own[wgen_mac_dl_set]
+      && (wgen_mac_dl_set ? set1_state : set0_state) == SET_LOADING);
+
+  a_dl_lost_after_steal :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      mac_dl_lost |-> dl_own == 2'b00);
+
+  a_dl_beat_owns_set :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      dl_mac_valid && mac_dl_ready && !dl_mac_zero |-> dl_own[dl_mac_set]
+      && (dl_mac_set ? set1_state : set0_state) == SET_READY);
+
+  a_dl_no_write_under_beat :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      dl_s0 && !zero_s0 && wgen_mac_quad_valid |-> wgen_mac_quad_set != set_s0);
 
   // mu must not change under a row that is already accepted
   a_mu_not_under_row :
@@ -212,6 +257,14 @@ bind nkr_mac nkr_mac_chk #(
     .dl_mac_valid       (dl_mac_valid),
     .mac_dl_ready       (mac_dl_ready),
     .mac_dl_valid       (mac_dl_valid),
+    .dl_mac_ld_valid    (dl_mac_ld_valid),
+    .mac_dl_ld_ready    (mac_dl_ld_ready),
+    .mac_wgen_dl_valid  (mac_wgen_dl_valid),
+    .wgen_mac_dl_done   (wgen_mac_dl_done),
+    .wgen_mac_dl_set    (wgen_mac_dl_set),
+    .mac_dl_lost        (mac_dl_lost),
+    .dl_mac_set         (dl_mac_set),
+    .dl_mac_zero        (dl_mac_zero),
     .set0_state         (u_front.mac_state_q[0]),
     .set1_state         (u_front.mac_state_q[1]),
     .set0_owner         (u_front.mac_owner_q[0]),
@@ -219,5 +272,7 @@ bind nkr_mac nkr_mac_chk #(
     .det_s0             (u_front.mac_det_s0),
     .zero_s0            (u_front.mac_zero_s0),
     .set_s0             (u_front.mac_set_s0),
-    .run_s0             (u_front.mac_run_s0)
+    .run_s0             (u_front.mac_run_s0),
+    .dl_own             (u_front.mac_dl_own_q),
+    .dl_s0              (u_front.mac_dl_s0)
 );

@@ -40,6 +40,21 @@ module nkr_wgen_chk #(
     input logic                  wst_ld0_rd_gnt,
     input logic                  wst_ld0_rd_valid,
     input logic                  ld0_retire,
+    input logic                  ld1_req,
+    input logic                  wst_ld1_done,
+    input logic [           1:0] wst_ld1_status,
+    input logic                  ld1_rd_req,
+    input logic [    SLOT_W-1:0] ld1_rd_slot,
+    input logic [QUAD_IDX_W-1:0] ld1_rd_quad,
+    input logic                  wst_ld1_rd_gnt,
+    input logic                  wst_ld1_rd_valid,
+    input logic                  ld1_retire,
+    input logic                  mac_wgen_dl_valid,
+    input logic                  wgen_mac_dl_ready,
+    input logic                  wgen_mac_dl_done,
+    input logic [           1:0] wgen_mac_dl_status,
+    input logic                  ul_quad_valid,
+    input logic                  dl_quad_valid,
     input logic                  mac_wgen_ld_valid,
     input logic                  wgen_mac_ld_ready,
     input logic                  wgen_mac_ld_done,
@@ -134,6 +149,31 @@ module nkr_wgen_chk #(
   a_load_answer :
   assert property (@(posedge clk) disable iff (reset_seen_q) ld0_req |-> ##2 wst_ld0_done);
 
+  // --------------------------------------------------------------------------
+  // Downlink loader
+  // --------------------------------------------------------------------------
+  a_dl_load_answer :
+  assert property (@(posedge clk) disable iff (reset_seen_q) ld1_req |-> ##2 wst_ld1_done);
+
+  a_dl_load_read_held :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      ld1_rd_req && !wst_ld1_rd_gnt |=> ld1_rd_req && $stable(
+      ld1_rd_slot
+  ) && $stable(
+      ld1_rd_quad
+  ));
+
+  a_dl_load_read_data :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      ld1_rd_req && wst_ld1_rd_gnt |-> ##2 wst_ld1_rd_valid);
+
+  a_one_quad_writer :
+  assert property (@(posedge clk) disable iff (reset_seen_q) !(ul_quad_valid && dl_quad_valid));
+
+  a_dl_closed_in_reset :
+  assert property (@(posedge clk) reset_seen_q |-> !ld1_req && !ld1_rd_req && !ld1_retire
+      && !wgen_mac_dl_ready && !wgen_mac_dl_done);
+
   a_read_data :
   assert property (@(posedge clk) disable iff (reset_seen_q)
       wgen_rd_req && wst_wgen_rd_gnt |-> ##2 wst_wgen_rd_valid);
@@ -162,6 +202,8 @@ module nkr_wgen_chk #(
   bit write_ok;
   int loads_open;
   int loads_ok_open;
+  int dl_loads_open;
+  int dl_loads_ok_open;
   bit load_ok;
 
   always @(posedge clk or negedge rst_n) begin
@@ -174,6 +216,8 @@ module nkr_wgen_chk #(
       write_ok      <= 1'b1;
       loads_open    <= 0;
       loads_ok_open <= 0;
+      dl_loads_open <= 0;
+      dl_loads_ok_open <= 0;
       load_ok       <= 1'b1;
     end else begin
       framing_ok <= 1'b1;
@@ -215,7 +259,13 @@ module nkr_wgen_chk #(
       // Every load request ends in one done, and every OK load in one retire
       loads_open <= loads_open + int'(mac_wgen_ld_valid && wgen_mac_ld_ready) - int'(wgen_mac_ld_done);
       loads_ok_open <= loads_ok_open + int'(wst_ld0_done && wst_ld0_status == 2'd0) - int'(ld0_retire);
-      load_ok <= loads_open >= 0 && loads_open <= 1 && loads_ok_open >= 0 && loads_ok_open <= 1;
+      dl_loads_open <= dl_loads_open + int'(mac_wgen_dl_valid && wgen_mac_dl_ready)
+          - int'(wgen_mac_dl_done);
+      dl_loads_ok_open <= dl_loads_ok_open + int'(wst_ld1_done && wst_ld1_status == 2'd0)
+          - int'(ld1_retire);
+      load_ok <= loads_open >= 0 && loads_open <= 1 && loads_ok_open >= 0 && loads_ok_open <= 1
+          && dl_loads_open >= 0 && dl_loads_open <= 1 && dl_loads_ok_open >= 0
+          && dl_loads_ok_open <= 1;
     end
   end
 
@@ -271,6 +321,21 @@ bind nkr_wgen nkr_wgen_chk #(
     .wst_ld0_rd_gnt       (wst_ld0_rd_gnt),
     .wst_ld0_rd_valid     (wst_ld0_rd_valid),
     .ld0_retire           (ld0_retire),
+    .ld1_req              (ld1_req),
+    .wst_ld1_done         (wst_ld1_done),
+    .wst_ld1_status       (wst_ld1_status),
+    .ld1_rd_req           (ld1_rd_req),
+    .ld1_rd_slot          (ld1_rd_slot),
+    .ld1_rd_quad          (ld1_rd_quad),
+    .wst_ld1_rd_gnt       (wst_ld1_rd_gnt),
+    .wst_ld1_rd_valid     (wst_ld1_rd_valid),
+    .ld1_retire           (ld1_retire),
+    .mac_wgen_dl_valid    (mac_wgen_dl_valid),
+    .wgen_mac_dl_ready    (wgen_mac_dl_ready),
+    .wgen_mac_dl_done     (wgen_mac_dl_done),
+    .wgen_mac_dl_status   (wgen_mac_dl_status),
+    .ul_quad_valid        (wgen_ul_quad_valid),
+    .dl_quad_valid        (wgen_dl_quad_valid),
     .mac_wgen_ld_valid    (mac_wgen_ld_valid),
     .wgen_mac_ld_ready    (wgen_mac_ld_ready),
     .wgen_mac_ld_done     (wgen_mac_ld_done),

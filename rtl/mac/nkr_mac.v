@@ -7,61 +7,79 @@ module nkr_mac #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    ing_dat_valid,
-    mac_dat_ready,
-    ing_dat_data,
-    ing_dat_beat,
-    ing_dat_last,
-    ing_dat_tag,
-    ing_dat_bundle,
-    ing_dat_gen,
-    ing_dat_flags,
-    ing_dat_snap,
-    mac_re_valid,
-    mac_re_part,
-    mac_re_tag,
-    mac_re_gen,
-    mac_re_bundle,
-    mac_re_flags,
-    mac_re_snap,
-    mac_re_meta,
-    mac_wgen_ld_valid,
-    wgen_mac_ld_ready,
-    mac_wgen_ld_gen,
-    mac_wgen_ld_bundle,
-    mac_wgen_ld_set,
-    wgen_mac_quad_valid,
-    wgen_mac_quad_set,
-    wgen_mac_quad_idx,
-    wgen_mac_quad_data,
-    wgen_mac_meta_valid,
-    wgen_mac_meta_set,
-    wgen_mac_meta_data,
-    wgen_mac_ld_done,
-    wgen_mac_ld_set,
-    wgen_mac_ld_status,
-    wgen_mac_mu_valid,
-    wgen_mac_mu_row,
-    wgen_mac_mu_data,
-    wgen_mac_mu_gsh,
-    wgen_mac_row_valid,
-    mac_wgen_row_ready,
-    wgen_mac_row_data,
-    mac_wgen_col_valid,
-    mac_wgen_col_data,
-    mac_wgen_col_sat,
-    dl_mac_valid,
-    mac_dl_ready,
-    dl_mac_beat,
-    dl_mac_set,
-    dl_mac_sym,
-    dl_mac_user,
-    mac_dl_valid,
-    mac_dl_beat,
-    mac_dl_user,
-    mac_dl_sum
+    input clk,
+    input rst_n,
+    input ing_dat_valid,
+    output mac_dat_ready,
+    input [NKR_BEAT_W-1:0] ing_dat_data,
+    input [NKR_BEAT_IDX_W-1:0] ing_dat_beat,
+    input ing_dat_last,
+    input [NKR_TAG_W-1:0] ing_dat_tag,
+    input [NKR_BUNDLE_W-1:0] ing_dat_bundle,
+    input [NKR_GEN_W-1:0] ing_dat_gen,
+    input [NKR_FLAG_W-1:0] ing_dat_flags,
+    input [NKR_SNAP_W-1:0] ing_dat_snap,
+    output mac_re_valid,
+    output [NKR_PART_CW*NKR_LAYERS-1:0] mac_re_part,
+    output [NKR_TAG_W-1:0] mac_re_tag,
+    output [NKR_GEN_W-1:0] mac_re_gen,
+    output [NKR_BUNDLE_W-1:0] mac_re_bundle,
+    output [NKR_FLAG_W-1:0] mac_re_flags,
+    output [NKR_SNAP_W-1:0] mac_re_snap,
+    output [NKR_META_W-1:0] mac_re_meta,
+    output mac_wgen_ld_valid,
+    input wgen_mac_ld_ready,
+    output [NKR_GEN_W-1:0] mac_wgen_ld_gen,
+    output [NKR_BUNDLE_W-1:0] mac_wgen_ld_bundle,
+    output mac_wgen_ld_set,
+    input wgen_mac_quad_valid,
+    input wgen_mac_quad_set,
+    input [NKR_QUAD_IDX_W-1:0] wgen_mac_quad_idx,
+    input [NKR_QUAD_W-1:0] wgen_mac_quad_data,
+    input wgen_mac_meta_valid,
+    input wgen_mac_meta_set,
+    input [NKR_META_W-1:0] wgen_mac_meta_data,
+    input wgen_mac_ld_done,
+    input wgen_mac_ld_set,
+    input [NKR_LD_W-1:0] wgen_mac_ld_status,
+    input wgen_mac_mu_valid,
+    input [MAC_ROW_IDX_W-1:0] wgen_mac_mu_row,
+    input [MAC_MU_W-1:0] wgen_mac_mu_data,
+    input [MAC_SHIFT_W-1:0] wgen_mac_mu_gsh,
+    input wgen_mac_row_valid,
+    output mac_wgen_row_ready,
+    input [MAC_OPS_W-1:0] wgen_mac_row_data,
+    output mac_wgen_col_valid,
+    output [NKR_ROW_W-1:0] mac_wgen_col_data,
+    output [NKR_LAYERS-1:0] mac_wgen_col_sat,
+    input dl_mac_ld_valid,
+    output mac_dl_ld_ready,
+    input [NKR_GEN_W-1:0] dl_mac_ld_gen,
+    input [NKR_BUNDLE_W-1:0] dl_mac_ld_bundle,
+    output mac_dl_ld_set,
+    output mac_wgen_dl_valid,
+    input wgen_mac_dl_ready,
+    output [NKR_GEN_W-1:0] mac_wgen_dl_gen,
+    output [NKR_BUNDLE_W-1:0] mac_wgen_dl_bundle,
+    output mac_wgen_dl_set,
+    input wgen_mac_dl_done,
+    input wgen_mac_dl_set,
+    input [NKR_LD_W-1:0] wgen_mac_dl_status,
+    output mac_dl_ld_done,
+    output [NKR_LD_W-1:0] mac_dl_ld_status,
+    output mac_dl_lost,
+    input dl_mac_free,
+    input dl_mac_valid,
+    output mac_dl_ready,
+    input [NKR_BEAT_IDX_W-1:0] dl_mac_beat,
+    input dl_mac_set,
+    input dl_mac_zero,
+    input [MAC_OPS_W-1:0] dl_mac_sym,
+    input [MAC_USER_W-1:0] dl_mac_user,
+    output mac_dl_valid,
+    output [NKR_BEAT_IDX_W-1:0] mac_dl_beat,
+    output [MAC_USER_W-1:0] mac_dl_user,
+    output [2*MAC_SUM_W*NKR_LANES-1:0] mac_dl_sum
 );
 
   `include "nkr_defs.vh"
@@ -84,62 +102,6 @@ module nkr_mac #(
   // Control word of stages s1 to s6
   localparam CTL_W = NKR_BEAT_IDX_W + 5 + MAC_RUN_W + NKR_LD_W + MAC_INFO_W + MAC_USER_W;
   localparam STAGES = 6;
-
-  input clk;
-  input rst_n;
-  input ing_dat_valid;
-  output mac_dat_ready;
-  input [NKR_BEAT_W-1:0] ing_dat_data;
-  input [NKR_BEAT_IDX_W-1:0] ing_dat_beat;
-  input ing_dat_last;
-  input [NKR_TAG_W-1:0] ing_dat_tag;
-  input [NKR_BUNDLE_W-1:0] ing_dat_bundle;
-  input [NKR_GEN_W-1:0] ing_dat_gen;
-  input [NKR_FLAG_W-1:0] ing_dat_flags;
-  input [NKR_SNAP_W-1:0] ing_dat_snap;
-  output mac_re_valid;
-  output [NKR_PART_CW*NKR_LAYERS-1:0] mac_re_part;
-  output [NKR_TAG_W-1:0] mac_re_tag;
-  output [NKR_GEN_W-1:0] mac_re_gen;
-  output [NKR_BUNDLE_W-1:0] mac_re_bundle;
-  output [NKR_FLAG_W-1:0] mac_re_flags;
-  output [NKR_SNAP_W-1:0] mac_re_snap;
-  output [NKR_META_W-1:0] mac_re_meta;
-  output mac_wgen_ld_valid;
-  input wgen_mac_ld_ready;
-  output [NKR_GEN_W-1:0] mac_wgen_ld_gen;
-  output [NKR_BUNDLE_W-1:0] mac_wgen_ld_bundle;
-  output mac_wgen_ld_set;
-  input wgen_mac_quad_valid;
-  input wgen_mac_quad_set;
-  input [NKR_QUAD_IDX_W-1:0] wgen_mac_quad_idx;
-  input [NKR_QUAD_W-1:0] wgen_mac_quad_data;
-  input wgen_mac_meta_valid;
-  input wgen_mac_meta_set;
-  input [NKR_META_W-1:0] wgen_mac_meta_data;
-  input wgen_mac_ld_done;
-  input wgen_mac_ld_set;
-  input [NKR_LD_W-1:0] wgen_mac_ld_status;
-  input wgen_mac_mu_valid;
-  input [MAC_ROW_IDX_W-1:0] wgen_mac_mu_row;
-  input [MAC_MU_W-1:0] wgen_mac_mu_data;
-  input [MAC_SHIFT_W-1:0] wgen_mac_mu_gsh;
-  input wgen_mac_row_valid;
-  output mac_wgen_row_ready;
-  input [MAC_OPS_W-1:0] wgen_mac_row_data;
-  output mac_wgen_col_valid;
-  output [NKR_ROW_W-1:0] mac_wgen_col_data;
-  output [NKR_LAYERS-1:0] mac_wgen_col_sat;
-  input dl_mac_valid;
-  output mac_dl_ready;
-  input [NKR_BEAT_IDX_W-1:0] dl_mac_beat;
-  input dl_mac_set;
-  input [MAC_OPS_W-1:0] dl_mac_sym;
-  input [MAC_USER_W-1:0] dl_mac_user;
-  output mac_dl_valid;
-  output [NKR_BEAT_IDX_W-1:0] mac_dl_beat;
-  output [MAC_USER_W-1:0] mac_dl_user;
-  output [2*MAC_SUM_W*NKR_LANES-1:0] mac_dl_sum;
 
   // --------------------------------------------------------------------------
   // Front end and stage s0
@@ -189,10 +151,28 @@ module nkr_mac #(
       .wgen_mac_row_valid(wgen_mac_row_valid),
       .mac_wgen_row_ready(mac_wgen_row_ready),
       .wgen_mac_row_data (wgen_mac_row_data),
+      .dl_mac_ld_valid   (dl_mac_ld_valid),
+      .mac_dl_ld_ready   (mac_dl_ld_ready),
+      .dl_mac_ld_gen     (dl_mac_ld_gen),
+      .dl_mac_ld_bundle  (dl_mac_ld_bundle),
+      .mac_dl_ld_set     (mac_dl_ld_set),
+      .mac_wgen_dl_valid (mac_wgen_dl_valid),
+      .wgen_mac_dl_ready (wgen_mac_dl_ready),
+      .mac_wgen_dl_gen   (mac_wgen_dl_gen),
+      .mac_wgen_dl_bundle(mac_wgen_dl_bundle),
+      .mac_wgen_dl_set   (mac_wgen_dl_set),
+      .wgen_mac_dl_done  (wgen_mac_dl_done),
+      .wgen_mac_dl_set   (wgen_mac_dl_set),
+      .wgen_mac_dl_status(wgen_mac_dl_status),
+      .mac_dl_ld_done    (mac_dl_ld_done),
+      .mac_dl_ld_status  (mac_dl_ld_status),
+      .mac_dl_lost       (mac_dl_lost),
+      .dl_mac_free       (dl_mac_free),
       .dl_mac_valid      (dl_mac_valid),
       .mac_dl_ready      (mac_dl_ready),
       .dl_mac_beat       (dl_mac_beat),
       .dl_mac_set        (dl_mac_set),
+      .dl_mac_zero       (dl_mac_zero),
       .dl_mac_sym        (dl_mac_sym),
       .dl_mac_user       (dl_mac_user),
       .mac_release_valid (mac_release_valid),

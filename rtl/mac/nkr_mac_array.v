@@ -7,21 +7,21 @@ module nkr_mac_array #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    mac_v_s0,
-    mac_dl_s0,
-    mac_zero_s0,
-    mac_wsel_s0,
-    mac_op_s0,
-    mac_v_s1,
-    mac_layer_s2,
-    mac_dl_s2,
-    mac_layer_s3,
-    mac_dl_s3,
-    mac_layer_re_s4,
-    mac_layer_im_s4,
-    mac_lane_re_s4,
-    mac_lane_im_s4
+    input clk,
+    input mac_v_s0,
+    input mac_dl_s0,
+    input mac_zero_s0,
+    input [CMACS*NKR_MU_CW-1:0] mac_wsel_s0,
+    input [NKR_LANES*NKR_WORD_W-1:0] mac_op_s0,
+    input mac_v_s1,
+    input mac_layer_s2,
+    input mac_dl_s2,
+    input mac_layer_s3,
+    input mac_dl_s3,
+    output [NKR_LAYERS*MAC_LSUM_W-1:0] mac_layer_re_s4,
+    output [NKR_LAYERS*MAC_LSUM_W-1:0] mac_layer_im_s4,
+    output [NKR_LANES*MAC_SUM_W-1:0] mac_lane_re_s4,
+    output [NKR_LANES*MAC_SUM_W-1:0] mac_lane_im_s4
 );
 
   `include "nkr_defs.vh"
@@ -36,22 +36,6 @@ module nkr_mac_array #(
   localparam MAC_DL_PROD_W = 2 * NKR_EST_W;
   localparam MAC_SUM_W = MAC_DL_PROD_W + 5;
   localparam CMACS = NKR_LAYERS * NKR_LANES;
-
-  input clk;
-  input mac_v_s0;
-  input mac_dl_s0;
-  input mac_zero_s0;
-  input [CMACS*NKR_MU_CW-1:0] mac_wsel_s0;
-  input [NKR_LANES*NKR_WORD_W-1:0] mac_op_s0;
-  input mac_v_s1;
-  input mac_layer_s2;
-  input mac_dl_s2;
-  input mac_layer_s3;
-  input mac_dl_s3;
-  output [NKR_LAYERS*MAC_LSUM_W-1:0] mac_layer_re_s4;
-  output [NKR_LAYERS*MAC_LSUM_W-1:0] mac_layer_im_s4;
-  output [NKR_LANES*MAC_SUM_W-1:0] mac_lane_re_s4;
-  output [NKR_LANES*MAC_SUM_W-1:0] mac_lane_im_s4;
 
   // --------------------------------------------------------------------------
   // Operands and products

@@ -7,51 +7,69 @@ module nkr_mac_front #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    ing_dat_valid,
-    mac_dat_ready,
-    ing_dat_data,
-    ing_dat_beat,
-    ing_dat_last,
-    ing_dat_tag,
-    ing_dat_bundle,
-    ing_dat_gen,
-    ing_dat_flags,
-    ing_dat_snap,
-    mac_wgen_ld_valid,
-    wgen_mac_ld_ready,
-    mac_wgen_ld_gen,
-    mac_wgen_ld_bundle,
-    mac_wgen_ld_set,
-    wgen_mac_ld_done,
-    wgen_mac_ld_set,
-    wgen_mac_ld_status,
-    wgen_mac_row_valid,
-    mac_wgen_row_ready,
-    wgen_mac_row_data,
-    dl_mac_valid,
-    mac_dl_ready,
-    dl_mac_beat,
-    dl_mac_set,
-    dl_mac_sym,
-    dl_mac_user,
-    mac_release_valid,
-    mac_release_run,
-    mac_det_s0,
-    mac_gen_s0,
-    mac_dl_s0,
-    mac_beat_s0,
-    mac_set_s0,
-    mac_zero_s0,
-    mac_first_s0,
-    mac_last_s0,
-    mac_start_s0,
-    mac_run_s0,
-    mac_status_s0,
-    mac_info_s0,
-    mac_user_s0,
-    mac_op_s0
+    input clk,
+    input rst_n,
+    input ing_dat_valid,
+    output mac_dat_ready,
+    input [NKR_BEAT_W-1:0] ing_dat_data,
+    input [NKR_BEAT_IDX_W-1:0] ing_dat_beat,
+    input ing_dat_last,
+    input [NKR_TAG_W-1:0] ing_dat_tag,
+    input [NKR_BUNDLE_W-1:0] ing_dat_bundle,
+    input [NKR_GEN_W-1:0] ing_dat_gen,
+    input [NKR_FLAG_W-1:0] ing_dat_flags,
+    input [NKR_SNAP_W-1:0] ing_dat_snap,
+    output mac_wgen_ld_valid,
+    input wgen_mac_ld_ready,
+    output [NKR_GEN_W-1:0] mac_wgen_ld_gen,
+    output [NKR_BUNDLE_W-1:0] mac_wgen_ld_bundle,
+    output mac_wgen_ld_set,
+    input wgen_mac_ld_done,
+    input wgen_mac_ld_set,
+    input [NKR_LD_W-1:0] wgen_mac_ld_status,
+    input wgen_mac_row_valid,
+    output mac_wgen_row_ready,
+    input [MAC_OPS_W-1:0] wgen_mac_row_data,
+    input dl_mac_ld_valid,
+    output mac_dl_ld_ready,
+    input [NKR_GEN_W-1:0] dl_mac_ld_gen,
+    input [NKR_BUNDLE_W-1:0] dl_mac_ld_bundle,
+    output mac_dl_ld_set,
+    output mac_wgen_dl_valid,
+    input wgen_mac_dl_ready,
+    output [NKR_GEN_W-1:0] mac_wgen_dl_gen,
+    output [NKR_BUNDLE_W-1:0] mac_wgen_dl_bundle,
+    output mac_wgen_dl_set,
+    input wgen_mac_dl_done,
+    input wgen_mac_dl_set,
+    input [NKR_LD_W-1:0] wgen_mac_dl_status,
+    output reg mac_dl_ld_done,
+    output reg [NKR_LD_W-1:0] mac_dl_ld_status,
+    output reg mac_dl_lost,
+    input dl_mac_free,
+    input dl_mac_valid,
+    output mac_dl_ready,
+    input [NKR_BEAT_IDX_W-1:0] dl_mac_beat,
+    input dl_mac_set,
+    input dl_mac_zero,
+    input [MAC_OPS_W-1:0] dl_mac_sym,
+    input [MAC_USER_W-1:0] dl_mac_user,
+    input mac_release_valid,
+    input [MAC_RUN_W-1:0] mac_release_run,
+    output reg mac_det_s0,
+    output reg mac_gen_s0,
+    output reg mac_dl_s0,
+    output reg [NKR_BEAT_IDX_W-1:0] mac_beat_s0,
+    output reg mac_set_s0,
+    output reg mac_zero_s0,
+    output reg mac_first_s0,
+    output reg mac_last_s0,
+    output reg mac_start_s0,
+    output reg [MAC_RUN_W-1:0] mac_run_s0,
+    output reg [NKR_LD_W-1:0] mac_status_s0,
+    output reg [MAC_INFO_W-1:0] mac_info_s0,
+    output reg [MAC_USER_W-1:0] mac_user_s0,
+    output reg [MAC_OPS_W-1:0] mac_op_s0
 );
 
   `include "nkr_defs.vh"
@@ -89,52 +107,6 @@ module nkr_mac_front #(
   localparam integer BEATS_LESS_ONE = NKR_BEATS - 1;
   localparam [NKR_BEAT_IDX_W-1:0] BEAT_LAST = BEATS_LESS_ONE[NKR_BEAT_IDX_W-1:0];
   localparam [MAC_RUN_W-1:0] RUN_ONE = 1;
-
-  input clk;
-  input rst_n;
-  input ing_dat_valid;
-  output mac_dat_ready;
-  input [NKR_BEAT_W-1:0] ing_dat_data;
-  input [NKR_BEAT_IDX_W-1:0] ing_dat_beat;
-  input ing_dat_last;
-  input [NKR_TAG_W-1:0] ing_dat_tag;
-  input [NKR_BUNDLE_W-1:0] ing_dat_bundle;
-  input [NKR_GEN_W-1:0] ing_dat_gen;
-  input [NKR_FLAG_W-1:0] ing_dat_flags;
-  input [NKR_SNAP_W-1:0] ing_dat_snap;
-  output mac_wgen_ld_valid;
-  input wgen_mac_ld_ready;
-  output [NKR_GEN_W-1:0] mac_wgen_ld_gen;
-  output [NKR_BUNDLE_W-1:0] mac_wgen_ld_bundle;
-  output mac_wgen_ld_set;
-  input wgen_mac_ld_done;
-  input wgen_mac_ld_set;
-  input [NKR_LD_W-1:0] wgen_mac_ld_status;
-  input wgen_mac_row_valid;
-  output mac_wgen_row_ready;
-  input [MAC_OPS_W-1:0] wgen_mac_row_data;
-  input dl_mac_valid;
-  output mac_dl_ready;
-  input [NKR_BEAT_IDX_W-1:0] dl_mac_beat;
-  input dl_mac_set;
-  input [MAC_OPS_W-1:0] dl_mac_sym;
-  input [MAC_USER_W-1:0] dl_mac_user;
-  input mac_release_valid;
-  input [MAC_RUN_W-1:0] mac_release_run;
-  output reg mac_det_s0;
-  output reg mac_gen_s0;
-  output reg mac_dl_s0;
-  output reg [NKR_BEAT_IDX_W-1:0] mac_beat_s0;
-  output reg mac_set_s0;
-  output reg mac_zero_s0;
-  output reg mac_first_s0;
-  output reg mac_last_s0;
-  output reg mac_start_s0;
-  output reg [MAC_RUN_W-1:0] mac_run_s0;
-  output reg [NKR_LD_W-1:0] mac_status_s0;
-  output reg [MAC_INFO_W-1:0] mac_info_s0;
-  output reg [MAC_USER_W-1:0] mac_user_s0;
-  output reg [MAC_OPS_W-1:0] mac_op_s0;
 
   // --------------------------------------------------------------------------
   // RE intake
@@ -296,27 +268,58 @@ module nkr_mac_front #(
   );
 
   wire [MAC_RUN_W-1:0] mac_load_run = mac_load_head[MAC_RUN_W-1:0];
-  wire                 mac_load_set = mac_load_run[0];
+  wire mac_load_set = mac_load_run[0];
 
   // --------------------------------------------------------------------------
   // Weight set states
   // --------------------------------------------------------------------------
-  reg  [          1:0] mac_state_q                                 [0:1];
-  reg  [MAC_RUN_W-1:0] mac_owner_q                                 [0:1];
-  reg  [ NKR_LD_W-1:0] mac_status_q                                [0:1];
+  reg [1:0] mac_state_q[0:1];
+  reg [MAC_RUN_W-1:0] mac_owner_q[0:1];
+  reg [NKR_LD_W-1:0] mac_status_q[0:1];
+  reg [1:0] mac_dl_own_q;
 
-  // A set is loaded once the run before it has left it
-  assign mac_wgen_ld_valid  = mac_load_rd_valid && mac_state_q[mac_load_set] == SET_FREE;
+  // A set is loaded once the run before it has left it. A set that holds
+  // downlink weights is taken back as soon as its load has finished, so an
+  // uplink run never waits for a downlink symbol.
+  wire mac_load_set_ready = mac_state_q[mac_load_set] == SET_FREE
+      || (mac_dl_own_q[mac_load_set] && mac_state_q[mac_load_set] == SET_READY);
+
+  assign mac_wgen_ld_valid  = mac_load_rd_valid && mac_load_set_ready;
   assign mac_wgen_ld_gen    = mac_load_head[MAC_LOAD_W-1:MAC_RUN_W+NKR_BUNDLE_W];
   assign mac_wgen_ld_bundle = mac_load_head[MAC_RUN_W+NKR_BUNDLE_W-1:MAC_RUN_W];
   assign mac_wgen_ld_set    = mac_load_set;
   assign mac_load_pop       = mac_wgen_ld_valid && wgen_mac_ld_ready;
 
   // The first RE of run r at the output releases the set of run r-1
-  wire                    mac_release_set = !mac_release_run[0];
-  wire    [MAC_RUN_W-1:0] mac_release_owner = mac_release_run - RUN_ONE;
+  wire mac_release_set = !mac_release_run[0];
+  wire [MAC_RUN_W-1:0] mac_release_owner = mac_release_run - RUN_ONE;
 
-  integer                 set_idx;
+  // --------------------------------------------------------------------------
+  // Downlink loads
+  // --------------------------------------------------------------------------
+  // The downlink holds at most one set and asks for it only while no uplink
+  // load waits. Of two free sets it takes the one the next uplink run will
+  // not need.
+  wire mac_dl_pick = mac_state_q[mac_run_q[0]] == SET_FREE ? mac_run_q[0] : !mac_run_q[0];
+  wire mac_dl_can = mac_state_q[mac_dl_pick] == SET_FREE && !mac_load_rd_valid
+      && mac_dl_own_q == 2'b00;
+  wire mac_dl_take = dl_mac_ld_valid && mac_dl_can && wgen_mac_dl_ready;
+  wire mac_dl_done_ok = wgen_mac_dl_status == NKR_LD_OK;
+  wire mac_dl_free_set = mac_dl_own_q[1];
+
+  assign mac_dl_ld_ready    = mac_dl_can && wgen_mac_dl_ready;
+  assign mac_dl_ld_set      = mac_dl_pick;
+  assign mac_wgen_dl_valid  = dl_mac_ld_valid && mac_dl_can;
+  assign mac_wgen_dl_gen    = dl_mac_ld_gen;
+  assign mac_wgen_dl_bundle = dl_mac_ld_bundle;
+  assign mac_wgen_dl_set    = mac_dl_pick;
+
+  // --------------------------------------------------------------------------
+  // Set state updates
+  // --------------------------------------------------------------------------
+  wire mac_load_steals = mac_load_pop && mac_dl_own_q[mac_load_set];
+
+  integer set_idx;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (set_idx = 0; set_idx < 2; set_idx = set_idx + 1) begin
@@ -324,18 +327,48 @@ module nkr_mac_front #(
         mac_owner_q[set_idx]  <= {MAC_RUN_W{1'b0}};
         mac_status_q[set_idx] <= NKR_LD_OK;
       end
+      mac_dl_own_q     <= 2'b00;
+      mac_dl_ld_done   <= 1'b0;
+      mac_dl_ld_status <= NKR_LD_OK;
+      mac_dl_lost      <= 1'b0;
     end else begin
-      if (mac_load_pop) begin
-        mac_state_q[mac_load_set] <= SET_LOADING;
-        mac_owner_q[mac_load_set] <= mac_load_run;
+      mac_dl_ld_done <= wgen_mac_dl_done;
+      mac_dl_lost    <= mac_load_steals;
+      if (wgen_mac_dl_done) begin
+        mac_dl_ld_status <= wgen_mac_dl_status;
       end
-      if (wgen_mac_ld_done && mac_state_q[wgen_mac_ld_set] == SET_LOADING) begin
+
+      // Uplink
+      if (mac_load_pop) begin
+        mac_state_q[mac_load_set]  <= SET_LOADING;
+        mac_owner_q[mac_load_set]  <= mac_load_run;
+        mac_dl_own_q[mac_load_set] <= 1'b0;
+      end
+      if (wgen_mac_ld_done && mac_state_q[wgen_mac_ld_set] == SET_LOADING
+          && !mac_dl_own_q[wgen_mac_ld_set]) begin
         mac_state_q[wgen_mac_ld_set]  <= SET_READY;
         mac_status_q[wgen_mac_ld_set] <= wgen_mac_ld_status;
       end
       if (mac_release_valid && mac_state_q[mac_release_set] == SET_READY
+          && !mac_dl_own_q[mac_release_set]
           && mac_owner_q[mac_release_set] == mac_release_owner) begin
         mac_state_q[mac_release_set] <= SET_FREE;
+      end
+
+      // Downlink, which never meets an uplink update of the same set
+      if (mac_dl_take) begin
+        mac_state_q[mac_dl_pick]  <= SET_LOADING;
+        mac_dl_own_q[mac_dl_pick] <= 1'b1;
+      end
+      if (wgen_mac_dl_done && mac_dl_own_q[wgen_mac_dl_set]
+          && mac_state_q[wgen_mac_dl_set] == SET_LOADING) begin
+        mac_state_q[wgen_mac_dl_set]  <= mac_dl_done_ok ? SET_READY : SET_FREE;
+        mac_dl_own_q[wgen_mac_dl_set] <= mac_dl_done_ok;
+      end
+      if (dl_mac_free && mac_dl_own_q != 2'b00 && mac_state_q[mac_dl_free_set] == SET_READY
+          && !(mac_load_pop && mac_load_set == mac_dl_free_set)) begin
+        mac_state_q[mac_dl_free_set]  <= SET_FREE;
+        mac_dl_own_q[mac_dl_free_set] <= 1'b0;
       end
     end
   end
@@ -346,18 +379,20 @@ module nkr_mac_front #(
   reg mac_up_q;
   reg [NKR_BEAT_IDX_W-1:0] mac_beat_q;
 
-  wire mac_head_weights = mac_head_noload
-      || (mac_state_q[mac_head_set] == SET_READY && mac_owner_q[mac_head_set] == mac_head_run);
+  wire mac_head_weights = mac_head_noload || (mac_state_q[mac_head_set] == SET_READY
+      && !mac_dl_own_q[mac_head_set] && mac_owner_q[mac_head_set] == mac_head_run);
   wire mac_det_go = mac_side_rd_valid && mac_data_rd_valid && mac_head_weights;
   wire mac_re_end = mac_beat_q == BEAT_LAST;
   wire mac_gen_go = mac_up_q && !mac_det_go && wgen_mac_row_valid;
-  wire mac_dl_go = mac_up_q && !mac_det_go && !wgen_mac_row_valid && dl_mac_valid;
+  wire mac_dl_weights = dl_mac_zero
+      || (mac_state_q[dl_mac_set] == SET_READY && mac_dl_own_q[dl_mac_set]);
+  wire mac_dl_go = mac_dl_ready && dl_mac_valid;
   wire [NKR_LD_W-1:0] mac_head_status = mac_head_noload ? NKR_LD_OK : mac_status_q[mac_head_set];
 
   assign mac_data_pop       = mac_det_go;
   assign mac_side_pop       = mac_det_go && mac_re_end;
   assign mac_wgen_row_ready = mac_up_q && !mac_det_go;
-  assign mac_dl_ready       = mac_up_q && !mac_det_go && !wgen_mac_row_valid;
+  assign mac_dl_ready       = mac_up_q && !mac_det_go && !wgen_mac_row_valid && mac_dl_weights;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,7 +454,7 @@ module nkr_mac_front #(
       mac_op_s0   <= dl_mac_sym;
       mac_beat_s0 <= dl_mac_beat;
       mac_set_s0  <= dl_mac_set;
-      mac_zero_s0 <= 1'b0;
+      mac_zero_s0 <= dl_mac_zero;
       mac_user_s0 <= dl_mac_user;
     end
   end

@@ -7,19 +7,19 @@ module nkr_mac_round #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    mac_layer_s4,
-    mac_sum_re_s4,
-    mac_sum_im_s4,
-    mac_shift_s4,
-    mac_det_s5,
-    mac_gen_s5,
-    mac_first_s5,
-    mac_acc_re_s6,
-    mac_acc_im_s6,
-    mac_wgt_re_s6,
-    mac_wgt_im_s6,
-    mac_sat_s6
+    input clk,
+    input mac_layer_s4,
+    input [NKR_LAYERS*MAC_SUM_W-1:0] mac_sum_re_s4,
+    input [NKR_LAYERS*MAC_SUM_W-1:0] mac_sum_im_s4,
+    input [NKR_LAYERS*MAC_SHIFT_W-1:0] mac_shift_s4,
+    input mac_det_s5,
+    input mac_gen_s5,
+    input mac_first_s5,
+    output [NKR_LAYERS*NKR_PART_W-1:0] mac_acc_re_s6,
+    output [NKR_LAYERS*NKR_PART_W-1:0] mac_acc_im_s6,
+    output [NKR_LAYERS*NKR_EST_W-1:0] mac_wgt_re_s6,
+    output [NKR_LAYERS*NKR_EST_W-1:0] mac_wgt_im_s6,
+    output [NKR_LAYERS-1:0] mac_sat_s6
 );
 
   `include "nkr_defs.vh"
@@ -28,20 +28,6 @@ module nkr_mac_round #(
   localparam MAC_SUM_W = NKR_MU_W + NKR_EST_W + 5;
   localparam MAC_SHIFT_W = NKR_IR_GSH_W;
   localparam MAC_V_W = MAC_SUM_W + 1;
-
-  input clk;
-  input mac_layer_s4;
-  input [NKR_LAYERS*MAC_SUM_W-1:0] mac_sum_re_s4;
-  input [NKR_LAYERS*MAC_SUM_W-1:0] mac_sum_im_s4;
-  input [NKR_LAYERS*MAC_SHIFT_W-1:0] mac_shift_s4;
-  input mac_det_s5;
-  input mac_gen_s5;
-  input mac_first_s5;
-  output [NKR_LAYERS*NKR_PART_W-1:0] mac_acc_re_s6;
-  output [NKR_LAYERS*NKR_PART_W-1:0] mac_acc_im_s6;
-  output [NKR_LAYERS*NKR_EST_W-1:0] mac_wgt_re_s6;
-  output [NKR_LAYERS*NKR_EST_W-1:0] mac_wgt_im_s6;
-  output [NKR_LAYERS-1:0] mac_sat_s6;
 
   // rnd(x, s) is formed as floor(2x / 2^s), then halved with its low bit as
   // the carry in, so the shift and the rounding add sit in separate stages.

@@ -5,18 +5,14 @@
 module nkr_mac_sat18 #(
     parameter IN_W = 42
 ) (
-    sat_v,
-    sat_value,
-    sat_clamp
+    input [IN_W-1:0] sat_v,
+    output [NKR_EST_W-1:0] sat_value,
+    output sat_clamp
 );
 
   `include "nkr_defs.vh"
 
   localparam Q_W = IN_W - 1;
-
-  input [IN_W-1:0] sat_v;
-  output [NKR_EST_W-1:0] sat_value;
-  output sat_clamp;
 
   localparam [NKR_EST_W-1:0] SAT_POS = NKR_EST_MAX;
   localparam [NKR_EST_W-1:0] SAT_NEG = {1'b1, {(NKR_EST_W - 2) {1'b0}}, 1'b1};

@@ -7,25 +7,25 @@ module nkr_mac_wreg #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    wgen_mac_quad_valid,
-    wgen_mac_quad_set,
-    wgen_mac_quad_idx,
-    wgen_mac_quad_data,
-    wgen_mac_meta_valid,
-    wgen_mac_meta_set,
-    wgen_mac_meta_data,
-    wgen_mac_mu_valid,
-    wgen_mac_mu_row,
-    wgen_mac_mu_data,
-    wgen_mac_mu_gsh,
-    mac_gen_s0,
-    mac_set_s0,
-    mac_beat_s0,
-    mac_wsel_s0,
-    mac_shift_s0,
-    mac_set_s6,
-    mac_meta_s6
+    input clk,
+    input wgen_mac_quad_valid,
+    input wgen_mac_quad_set,
+    input [NKR_QUAD_IDX_W-1:0] wgen_mac_quad_idx,
+    input [NKR_QUAD_W-1:0] wgen_mac_quad_data,
+    input wgen_mac_meta_valid,
+    input wgen_mac_meta_set,
+    input [NKR_META_W-1:0] wgen_mac_meta_data,
+    input wgen_mac_mu_valid,
+    input [MAC_ROW_IDX_W-1:0] wgen_mac_mu_row,
+    input [MAC_MU_W-1:0] wgen_mac_mu_data,
+    input [MAC_SHIFT_W-1:0] wgen_mac_mu_gsh,
+    input mac_gen_s0,
+    input mac_set_s0,
+    input [NKR_BEAT_IDX_W-1:0] mac_beat_s0,
+    output [CMACS*NKR_MU_CW-1:0] mac_wsel_s0,
+    output [NKR_LAYERS*MAC_SHIFT_W-1:0] mac_shift_s0,
+    input mac_set_s6,
+    output [NKR_META_W-1:0] mac_meta_s6
 );
 
   `include "nkr_defs.vh"
@@ -36,26 +36,6 @@ module nkr_mac_wreg #(
   localparam MAC_MU_W = NKR_LANES * NKR_MU_CW;
   localparam CMACS = NKR_LAYERS * NKR_LANES;
   localparam SETS = 2;
-
-  input clk;
-  input wgen_mac_quad_valid;
-  input wgen_mac_quad_set;
-  input [NKR_QUAD_IDX_W-1:0] wgen_mac_quad_idx;
-  input [NKR_QUAD_W-1:0] wgen_mac_quad_data;
-  input wgen_mac_meta_valid;
-  input wgen_mac_meta_set;
-  input [NKR_META_W-1:0] wgen_mac_meta_data;
-  input wgen_mac_mu_valid;
-  input [MAC_ROW_IDX_W-1:0] wgen_mac_mu_row;
-  input [MAC_MU_W-1:0] wgen_mac_mu_data;
-  input [MAC_SHIFT_W-1:0] wgen_mac_mu_gsh;
-  input mac_gen_s0;
-  input mac_set_s0;
-  input [NKR_BEAT_IDX_W-1:0] mac_beat_s0;
-  output [CMACS*NKR_MU_CW-1:0] mac_wsel_s0;
-  output [NKR_LAYERS*MAC_SHIFT_W-1:0] mac_shift_s0;
-  input mac_set_s6;
-  output [NKR_META_W-1:0] mac_meta_s6;
 
   // --------------------------------------------------------------------------
   // Weight sets
@@ -130,7 +110,6 @@ module nkr_mac_wreg #(
       mac_beat_hot_s0[beat_idx] = mac_beat_s0 == beat_idx[NKR_BEAT_IDX_W-1:0];
     end
   end
-
 
   genvar lane;
   generate

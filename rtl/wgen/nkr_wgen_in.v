@@ -7,36 +7,39 @@ module nkr_wgen_in #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    inv_wgen_valid,
-    wgen_inv_ready,
-    inv_wgen_data,
-    inv_wgen_last,
-    wgen_find_valid,
-    wgen_find_gen,
-    wgen_find_bundle,
-    wst_find_done,
-    wst_find_ok,
-    wst_find_slot,
-    wgen_ctx_busy,
-    wgen_ctx_found,
-    wgen_ctx_skip,
-    wgen_ctx_invalid,
-    wgen_ctx_ok,
-    wgen_ctx_slot,
-    wgen_ctx_fields,
-    wgen_ctx_noise,
-    wgen_ctx_flags,
-    wgen_ctx_rows,
-    wgen_alloc_valid,
-    wgen_alloc_ctx,
-    wgen_free_valid,
-    wgen_free_ctx,
-    wgen_stg_rd_en,
-    wgen_stg_rd_ctx,
-    wgen_stg_rd_row,
-    wgen_stg_rd_data
+    input clk,
+    input rst_n,
+    input inv_wgen_valid,
+    output wgen_inv_ready,
+    // The top bits of a beat carry no field
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [NKR_TREE_W-1:0] inv_wgen_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input inv_wgen_last,
+    output reg wgen_find_valid,
+    output reg [NKR_GEN_W-1:0] wgen_find_gen,
+    output reg [NKR_BUNDLE_W-1:0] wgen_find_bundle,
+    input wst_find_done,
+    input wst_find_ok,
+    input [NKR_WST_SLOT_W-1:0] wst_find_slot,
+    output [CTXS-1:0] wgen_ctx_busy,
+    output [CTXS-1:0] wgen_ctx_found,
+    output [CTXS-1:0] wgen_ctx_skip,
+    output [CTXS-1:0] wgen_ctx_invalid,
+    output [CTXS-1:0] wgen_ctx_ok,
+    output [CTXS*NKR_WST_SLOT_W-1:0] wgen_ctx_slot,
+    output [CTXS*FIELDS_W-1:0] wgen_ctx_fields,
+    output [CTXS*NKR_UF16_W-1:0] wgen_ctx_noise,
+    output [CTXS*NKR_BF_W-1:0] wgen_ctx_flags,
+    output [CTXS*ROW_CNT_W-1:0] wgen_ctx_rows,
+    output wgen_alloc_valid,
+    output wgen_alloc_ctx,
+    input wgen_free_valid,
+    input wgen_free_ctx,
+    input wgen_stg_rd_en,
+    input wgen_stg_rd_ctx,
+    input [ROW_IDX_W-1:0] wgen_stg_rd_row,
+    output [MU_W-1:0] wgen_stg_rd_data
 );
 
   `include "nkr_defs.vh"
@@ -64,40 +67,6 @@ module nkr_wgen_in #(
   localparam [RBEAT_W-1:0] RBEAT_ONE = 1;
   localparam integer ROW_BEATS_LESS_ONE = NKR_IB_ROW_BEATS - 1;
   localparam [RBEAT_W-1:0] RBEAT_LAST = ROW_BEATS_LESS_ONE[RBEAT_W-1:0];
-
-  input clk;
-  input rst_n;
-  input inv_wgen_valid;
-  output wgen_inv_ready;
-  // The top bits of a beat carry no field
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [NKR_TREE_W-1:0] inv_wgen_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input inv_wgen_last;
-  output reg wgen_find_valid;
-  output reg [NKR_GEN_W-1:0] wgen_find_gen;
-  output reg [NKR_BUNDLE_W-1:0] wgen_find_bundle;
-  input wst_find_done;
-  input wst_find_ok;
-  input [NKR_WST_SLOT_W-1:0] wst_find_slot;
-  output [CTXS-1:0] wgen_ctx_busy;
-  output [CTXS-1:0] wgen_ctx_found;
-  output [CTXS-1:0] wgen_ctx_skip;
-  output [CTXS-1:0] wgen_ctx_invalid;
-  output [CTXS-1:0] wgen_ctx_ok;
-  output [CTXS*NKR_WST_SLOT_W-1:0] wgen_ctx_slot;
-  output [CTXS*FIELDS_W-1:0] wgen_ctx_fields;
-  output [CTXS*NKR_UF16_W-1:0] wgen_ctx_noise;
-  output [CTXS*NKR_BF_W-1:0] wgen_ctx_flags;
-  output [CTXS*ROW_CNT_W-1:0] wgen_ctx_rows;
-  output wgen_alloc_valid;
-  output wgen_alloc_ctx;
-  input wgen_free_valid;
-  input wgen_free_ctx;
-  input wgen_stg_rd_en;
-  input wgen_stg_rd_ctx;
-  input [ROW_IDX_W-1:0] wgen_stg_rd_row;
-  output [MU_W-1:0] wgen_stg_rd_data;
 
   // --------------------------------------------------------------------------
   // Beat position
@@ -296,6 +265,7 @@ module nkr_wgen_in #(
           .ADDR_W(STG_ADDR_W)
       ) u_stage_ram (
           .clk    (clk),
+          .rst_n  (rst_n),
           .wr_en  (wgen_in_mu && wgen_in_rbeat_q == RBEAT_ID),
           .wr_addr({wgen_in_ctx_q, wgen_in_row_q}),
           .wr_data(inv_wgen_data[STG_W-1:0]),

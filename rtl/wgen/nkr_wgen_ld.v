@@ -5,41 +5,42 @@
 module nkr_wgen_ld #(
     parameter NKR_ANTENNAS = 64,
     parameter NKR_LAYERS   = 16,
-    parameter NKR_PRBS     = 273
+    parameter NKR_PRBS     = 273,
+    parameter WAIT_RETRY   = 1
 ) (
-    clk,
-    rst_n,
-    mac_wgen_ld_valid,
-    wgen_mac_ld_ready,
-    mac_wgen_ld_gen,
-    mac_wgen_ld_bundle,
-    mac_wgen_ld_set,
-    ld0_req,
-    ld0_gen,
-    ld0_bundle,
-    wst_ld0_done,
-    wst_ld0_status,
-    wst_ld0_slot,
-    wst_ld0_meta,
-    ld0_rd_req,
-    ld0_rd_slot,
-    ld0_rd_quad,
-    wst_ld0_rd_gnt,
-    wst_ld0_rd_valid,
-    wst_rd_data,
-    ld0_retire,
-    ld0_retire_slot,
-    wgen_mac_quad_valid,
-    wgen_mac_quad_set,
-    wgen_mac_quad_idx,
-    wgen_mac_quad_data,
-    wgen_mac_meta_valid,
-    wgen_mac_meta_set,
-    wgen_mac_meta_data,
-    wgen_mac_ld_done,
-    wgen_mac_ld_set,
-    wgen_mac_ld_status,
-    wgen_ld_mismatch
+    input clk,
+    input rst_n,
+    input mac_wgen_ld_valid,
+    output wgen_mac_ld_ready,
+    input [NKR_GEN_W-1:0] mac_wgen_ld_gen,
+    input [NKR_BUNDLE_W-1:0] mac_wgen_ld_bundle,
+    input mac_wgen_ld_set,
+    output ld0_req,
+    output [NKR_GEN_W-1:0] ld0_gen,
+    output [NKR_BUNDLE_W-1:0] ld0_bundle,
+    input wst_ld0_done,
+    input [NKR_LD_W-1:0] wst_ld0_status,
+    input [NKR_WST_SLOT_W-1:0] wst_ld0_slot,
+    input [NKR_META_W-1:0] wst_ld0_meta,
+    output ld0_rd_req,
+    output [NKR_WST_SLOT_W-1:0] ld0_rd_slot,
+    output [NKR_QUAD_IDX_W-1:0] ld0_rd_quad,
+    input wst_ld0_rd_gnt,
+    input wst_ld0_rd_valid,
+    input [NKR_QUAD_W-1:0] wst_rd_data,
+    output reg ld0_retire,
+    output reg [NKR_WST_SLOT_W-1:0] ld0_retire_slot,
+    output wgen_mac_quad_valid,
+    output wgen_mac_quad_set,
+    output [NKR_QUAD_IDX_W-1:0] wgen_mac_quad_idx,
+    output [NKR_QUAD_W-1:0] wgen_mac_quad_data,
+    output wgen_mac_meta_valid,
+    output wgen_mac_meta_set,
+    output [NKR_META_W-1:0] wgen_mac_meta_data,
+    output reg wgen_mac_ld_done,
+    output reg wgen_mac_ld_set,
+    output reg [NKR_LD_W-1:0] wgen_mac_ld_status,
+    output reg wgen_ld_mismatch
 );
 
   `include "nkr_defs.vh"
@@ -64,60 +65,28 @@ module nkr_wgen_ld #(
   localparam integer QUADS_LESS_ONE = NKR_QUADS - 1;
   localparam [NKR_QUAD_IDX_W-1:0] QUAD_LAST = QUADS_LESS_ONE[NKR_QUAD_IDX_W-1:0];
 
-  input clk;
-  input rst_n;
-  input mac_wgen_ld_valid;
-  output wgen_mac_ld_ready;
-  input [NKR_GEN_W-1:0] mac_wgen_ld_gen;
-  input [NKR_BUNDLE_W-1:0] mac_wgen_ld_bundle;
-  input mac_wgen_ld_set;
-  output ld0_req;
-  output [NKR_GEN_W-1:0] ld0_gen;
-  output [NKR_BUNDLE_W-1:0] ld0_bundle;
-  input wst_ld0_done;
-  input [NKR_LD_W-1:0] wst_ld0_status;
-  input [NKR_WST_SLOT_W-1:0] wst_ld0_slot;
-  input [NKR_META_W-1:0] wst_ld0_meta;
-  output ld0_rd_req;
-  output [NKR_WST_SLOT_W-1:0] ld0_rd_slot;
-  output [NKR_QUAD_IDX_W-1:0] ld0_rd_quad;
-  input wst_ld0_rd_gnt;
-  input wst_ld0_rd_valid;
-  input [NKR_QUAD_W-1:0] wst_rd_data;
-  output reg ld0_retire;
-  output reg [NKR_WST_SLOT_W-1:0] ld0_retire_slot;
-  output wgen_mac_quad_valid;
-  output wgen_mac_quad_set;
-  output [NKR_QUAD_IDX_W-1:0] wgen_mac_quad_idx;
-  output [NKR_QUAD_W-1:0] wgen_mac_quad_data;
-  output wgen_mac_meta_valid;
-  output wgen_mac_meta_set;
-  output [NKR_META_W-1:0] wgen_mac_meta_data;
-  output reg wgen_mac_ld_done;
-  output reg wgen_mac_ld_set;
-  output reg [NKR_LD_W-1:0] wgen_mac_ld_status;
-  output reg wgen_ld_mismatch;
-
   // --------------------------------------------------------------------------
   // Load sequence
   // --------------------------------------------------------------------------
-  reg  [               2:0] wgen_ld_state_q;
-  reg                       wgen_ld_up_q;
-  reg  [     NKR_GEN_W-1:0] wgen_ld_gen_q;
-  reg  [  NKR_BUNDLE_W-1:0] wgen_ld_bundle_q;
-  reg                       wgen_ld_set_q;
-  reg  [NKR_WST_SLOT_W-1:0] wgen_ld_slot_q;
-  reg  [NKR_QUAD_IDX_W-1:0] wgen_ld_quad_q;
-  reg  [NKR_QUAD_IDX_W-1:0] wgen_ld_back_q;
-  reg  [       RETRY_W-1:0] wgen_ld_retry_q;
+  reg [2:0] wgen_ld_state_q;
+  reg wgen_ld_up_q;
+  reg [NKR_GEN_W-1:0] wgen_ld_gen_q;
+  reg [NKR_BUNDLE_W-1:0] wgen_ld_bundle_q;
+  reg wgen_ld_set_q;
+  reg [NKR_WST_SLOT_W-1:0] wgen_ld_slot_q;
+  reg [NKR_QUAD_IDX_W-1:0] wgen_ld_quad_q;
+  reg [NKR_QUAD_IDX_W-1:0] wgen_ld_back_q;
+  reg [RETRY_W-1:0] wgen_ld_retry_q;
 
-  wire                      wgen_ld_take = mac_wgen_ld_valid && wgen_mac_ld_ready;
-  wire                      wgen_ld_answer = wgen_ld_state_q == LD_ANSWER && wst_ld0_done;
-  wire                      wgen_ld_ok = wgen_ld_answer && wst_ld0_status == NKR_LD_OK;
-  wire                      wgen_ld_wait = wgen_ld_answer && wst_ld0_status == NKR_LD_WAIT;
-  wire                      wgen_ld_refused = wgen_ld_answer && !wgen_ld_ok && !wgen_ld_wait;
-  wire                      wgen_ld_grant = ld0_rd_req && wst_ld0_rd_gnt;
-  wire                      wgen_ld_last_back = wst_ld0_rd_valid && wgen_ld_back_q == QUAD_LAST;
+  wire wgen_ld_take = mac_wgen_ld_valid && wgen_mac_ld_ready;
+  wire wgen_ld_answer = wgen_ld_state_q == LD_ANSWER && wst_ld0_done;
+  wire wgen_ld_ok = wgen_ld_answer && wst_ld0_status == NKR_LD_OK;
+  // Without WAIT_RETRY a WAIT answer ends the load, so the set is not held
+  // while the bundle is still being generated
+  wire wgen_ld_wait = wgen_ld_answer && wst_ld0_status == NKR_LD_WAIT && WAIT_RETRY != 0;
+  wire wgen_ld_refused = wgen_ld_answer && !wgen_ld_ok && !wgen_ld_wait;
+  wire wgen_ld_grant = ld0_rd_req && wst_ld0_rd_gnt;
+  wire wgen_ld_last_back = wst_ld0_rd_valid && wgen_ld_back_q == QUAD_LAST;
 
   assign wgen_mac_ld_ready = wgen_ld_up_q && wgen_ld_state_q == LD_IDLE;
   assign ld0_req           = wgen_ld_state_q == LD_ASK;

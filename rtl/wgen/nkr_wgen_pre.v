@@ -3,18 +3,14 @@
 // ============================================================================
 
 module nkr_wgen_pre (
-    pre_h,
-    pre_shift,
-    pre_u
+    input  [  NKR_WORD_W-1:0] pre_h,
+    input  [NKR_IR_CSH_W-1:0] pre_shift,
+    output [  NKR_WORD_W-1:0] pre_u
 );
 
   `include "nkr_defs.vh"
 
   localparam WIDE_W = NKR_EST_W + (1 << NKR_IR_CSH_W) - 1;
-
-  input [NKR_WORD_W-1:0] pre_h;
-  input [NKR_IR_CSH_W-1:0] pre_shift;
-  output [NKR_WORD_W-1:0] pre_u;
 
   localparam [NKR_EST_W-1:0] SAT_POS = NKR_EST_MAX;
   localparam [NKR_EST_W-1:0] SAT_NEG = {1'b1, {(NKR_EST_W - 2) {1'b0}}, 1'b1};

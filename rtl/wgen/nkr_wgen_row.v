@@ -7,34 +7,37 @@ module nkr_wgen_row #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    wgen_alloc_valid,
-    wgen_alloc_ctx,
-    wgen_ctx_busy,
-    wgen_ctx_found,
-    wgen_ctx_skip,
-    wgen_ctx_slot,
-    wgen_ctx_fields,
-    wgen_ctx_rows,
-    wgen_stg_rd_en,
-    wgen_stg_rd_ctx,
-    wgen_stg_rd_row,
-    wgen_stg_rd_data,
-    wgen_rd_req,
-    wgen_rd_slot,
-    wgen_rd_quad,
-    wst_wgen_rd_gnt,
-    wst_wgen_rd_valid,
-    wst_rd_data,
-    wgen_mac_mu_valid,
-    wgen_mac_mu_row,
-    wgen_mac_mu_data,
-    wgen_mac_mu_gsh,
-    wgen_mac_row_valid,
-    mac_wgen_row_ready,
-    wgen_mac_row_data,
-    wgen_wb_quad_done
+    input clk,
+    input rst_n,
+    input wgen_alloc_valid,
+    input wgen_alloc_ctx,
+    input [CTXS-1:0] wgen_ctx_busy,
+    input [CTXS-1:0] wgen_ctx_found,
+    input [CTXS-1:0] wgen_ctx_skip,
+    input [CTXS*NKR_WST_SLOT_W-1:0] wgen_ctx_slot,
+    // Only the shift fields c_l and gsh_l are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [CTXS*FIELDS_W-1:0] wgen_ctx_fields,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input [CTXS*ROW_CNT_W-1:0] wgen_ctx_rows,
+    output wgen_stg_rd_en,
+    output wgen_stg_rd_ctx,
+    output [ROW_IDX_W-1:0] wgen_stg_rd_row,
+    input [MU_W-1:0] wgen_stg_rd_data,
+    output wgen_rd_req,
+    output [NKR_WST_SLOT_W-1:0] wgen_rd_slot,
+    output [NKR_QUAD_IDX_W-1:0] wgen_rd_quad,
+    input wst_wgen_rd_gnt,
+    input wst_wgen_rd_valid,
+    input [NKR_QUAD_W-1:0] wst_rd_data,
+    output reg wgen_mac_mu_valid,
+    output reg [ROW_IDX_W-1:0] wgen_mac_mu_row,
+    output [MU_W-1:0] wgen_mac_mu_data,
+    output reg [NKR_IR_GSH_W-1:0] wgen_mac_mu_gsh,
+    output wgen_mac_row_valid,
+    input mac_wgen_row_ready,
+    output [LANE_ROW_W-1:0] wgen_mac_row_data,
+    input wgen_wb_quad_done
 );
 
   `include "nkr_defs.vh"
@@ -77,38 +80,6 @@ module nkr_wgen_row #(
   localparam [CREDIT_W-1:0] CREDIT_QUAD = 4;
   localparam integer CREDITS_INT = ROW_CREDITS;
   localparam [CREDIT_W-1:0] CREDIT_ALL = CREDITS_INT[CREDIT_W-1:0];
-
-  input clk;
-  input rst_n;
-  input wgen_alloc_valid;
-  input wgen_alloc_ctx;
-  input [CTXS-1:0] wgen_ctx_busy;
-  input [CTXS-1:0] wgen_ctx_found;
-  input [CTXS-1:0] wgen_ctx_skip;
-  input [CTXS*NKR_WST_SLOT_W-1:0] wgen_ctx_slot;
-  // Only the shift fields c_l and gsh_l are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [CTXS*FIELDS_W-1:0] wgen_ctx_fields;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input [CTXS*ROW_CNT_W-1:0] wgen_ctx_rows;
-  output wgen_stg_rd_en;
-  output wgen_stg_rd_ctx;
-  output [ROW_IDX_W-1:0] wgen_stg_rd_row;
-  input [MU_W-1:0] wgen_stg_rd_data;
-  output wgen_rd_req;
-  output [NKR_WST_SLOT_W-1:0] wgen_rd_slot;
-  output [NKR_QUAD_IDX_W-1:0] wgen_rd_quad;
-  input wst_wgen_rd_gnt;
-  input wst_wgen_rd_valid;
-  input [NKR_QUAD_W-1:0] wst_rd_data;
-  output reg wgen_mac_mu_valid;
-  output reg [ROW_IDX_W-1:0] wgen_mac_mu_row;
-  output [MU_W-1:0] wgen_mac_mu_data;
-  output reg [NKR_IR_GSH_W-1:0] wgen_mac_mu_gsh;
-  output wgen_mac_row_valid;
-  input mac_wgen_row_ready;
-  output [LANE_ROW_W-1:0] wgen_mac_row_data;
-  input wgen_wb_quad_done;
 
   // --------------------------------------------------------------------------
   // Estimate reads, in bundle order

@@ -7,35 +7,38 @@ module nkr_wgen_wb #(
     parameter NKR_LAYERS   = 16,
     parameter NKR_PRBS     = 273
 ) (
-    clk,
-    rst_n,
-    wgen_alloc_valid,
-    wgen_alloc_ctx,
-    wgen_ctx_busy,
-    wgen_ctx_found,
-    wgen_ctx_skip,
-    wgen_ctx_invalid,
-    wgen_ctx_ok,
-    wgen_ctx_slot,
-    wgen_ctx_fields,
-    wgen_ctx_noise,
-    wgen_ctx_flags,
-    mac_wgen_col_valid,
-    mac_wgen_col_data,
-    mac_wgen_col_sat,
-    wgen_wr_req,
-    wgen_wr_slot,
-    wgen_wr_quad,
-    wgen_wr_data,
-    wst_wgen_wr_gnt,
-    wgen_wb_quad_done,
-    wgen_meta_valid,
-    wgen_meta_slot,
-    wgen_meta_data,
-    wgen_meta_state_valid,
-    wgen_free_valid,
-    wgen_free_ctx,
-    wgen_sat_event
+    input clk,
+    input rst_n,
+    input wgen_alloc_valid,
+    input wgen_alloc_ctx,
+    input [CTXS-1:0] wgen_ctx_busy,
+    input [CTXS-1:0] wgen_ctx_found,
+    input [CTXS-1:0] wgen_ctx_skip,
+    input [CTXS-1:0] wgen_ctx_invalid,
+    input [CTXS-1:0] wgen_ctx_ok,
+    input [CTXS*NKR_WST_SLOT_W-1:0] wgen_ctx_slot,
+    // The shifts c_l and gsh_l of a field row are not part of the metadata
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [CTXS*FIELDS_W-1:0] wgen_ctx_fields,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input [CTXS*NKR_UF16_W-1:0] wgen_ctx_noise,
+    input [CTXS*NKR_BF_W-1:0] wgen_ctx_flags,
+    input mac_wgen_col_valid,
+    input [NKR_ROW_W-1:0] mac_wgen_col_data,
+    input [NKR_LAYERS-1:0] mac_wgen_col_sat,
+    output wgen_wr_req,
+    output [NKR_WST_SLOT_W-1:0] wgen_wr_slot,
+    output [NKR_QUAD_IDX_W-1:0] wgen_wr_quad,
+    output [NKR_QUAD_W-1:0] wgen_wr_data,
+    input wst_wgen_wr_gnt,
+    output wgen_wb_quad_done,
+    output reg wgen_meta_valid,
+    output reg [NKR_WST_SLOT_W-1:0] wgen_meta_slot,
+    output reg [NKR_META_W-1:0] wgen_meta_data,
+    output reg wgen_meta_state_valid,
+    output reg wgen_free_valid,
+    output reg wgen_free_ctx,
+    output reg wgen_sat_event
 );
 
   `include "nkr_defs.vh"
@@ -60,39 +63,6 @@ module nkr_wgen_wb #(
   localparam [ANT_CNT_W-1:0] ANT_CNT_LAST = ANTENNAS_LESS_ONE[ANT_CNT_W-1:0];
   localparam integer QUADS_LESS_ONE = NKR_QUADS - 1;
   localparam [NKR_QUAD_IDX_W-1:0] QUAD_LAST = QUADS_LESS_ONE[NKR_QUAD_IDX_W-1:0];
-
-  input clk;
-  input rst_n;
-  input wgen_alloc_valid;
-  input wgen_alloc_ctx;
-  input [CTXS-1:0] wgen_ctx_busy;
-  input [CTXS-1:0] wgen_ctx_found;
-  input [CTXS-1:0] wgen_ctx_skip;
-  input [CTXS-1:0] wgen_ctx_invalid;
-  input [CTXS-1:0] wgen_ctx_ok;
-  input [CTXS*NKR_WST_SLOT_W-1:0] wgen_ctx_slot;
-  // The shifts c_l and gsh_l of a field row are not part of the metadata
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [CTXS*FIELDS_W-1:0] wgen_ctx_fields;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input [CTXS*NKR_UF16_W-1:0] wgen_ctx_noise;
-  input [CTXS*NKR_BF_W-1:0] wgen_ctx_flags;
-  input mac_wgen_col_valid;
-  input [NKR_ROW_W-1:0] mac_wgen_col_data;
-  input [NKR_LAYERS-1:0] mac_wgen_col_sat;
-  output wgen_wr_req;
-  output [NKR_WST_SLOT_W-1:0] wgen_wr_slot;
-  output [NKR_QUAD_IDX_W-1:0] wgen_wr_quad;
-  output [NKR_QUAD_W-1:0] wgen_wr_data;
-  input wst_wgen_wr_gnt;
-  output wgen_wb_quad_done;
-  output reg wgen_meta_valid;
-  output reg [NKR_WST_SLOT_W-1:0] wgen_meta_slot;
-  output reg [NKR_META_W-1:0] wgen_meta_data;
-  output reg wgen_meta_state_valid;
-  output reg wgen_free_valid;
-  output reg wgen_free_ctx;
-  output reg wgen_sat_event;
 
   // --------------------------------------------------------------------------
   // Column assembly, four antennas a quad

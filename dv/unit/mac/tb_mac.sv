@@ -98,10 +98,28 @@ module tb_mac
   logic                     mac_wgen_col_valid;
   logic [     L*WORD_W-1:0] mac_wgen_col_data;
   logic [            L-1:0] mac_wgen_col_sat;
+  logic                     dl_mac_ld_valid;
+  logic                     mac_dl_ld_ready;
+  logic [             18:0] dl_mac_ld_gen;
+  logic [              7:0] dl_mac_ld_bundle;
+  logic                     mac_dl_ld_set;
+  logic                     mac_wgen_dl_valid;
+  logic                     wgen_mac_dl_ready;
+  logic [             18:0] mac_wgen_dl_gen;
+  logic [              7:0] mac_wgen_dl_bundle;
+  logic                     mac_wgen_dl_set;
+  logic                     wgen_mac_dl_done;
+  logic                     wgen_mac_dl_set;
+  logic [              1:0] wgen_mac_dl_status;
+  logic                     mac_dl_ld_done;
+  logic [              1:0] mac_dl_ld_status;
+  logic                     mac_dl_lost;
+  logic                     dl_mac_free;
   logic                     dl_mac_valid;
   logic                     mac_dl_ready;
   logic [          NBW-1:0] dl_mac_beat;
   logic                     dl_mac_set;
+  logic                     dl_mac_zero;
   logic [ LANES*WORD_W-1:0] dl_mac_sym;
   logic [             47:0] dl_mac_user;
   logic                     mac_dl_valid;
@@ -159,10 +177,28 @@ module tb_mac
       .mac_wgen_col_valid (mac_wgen_col_valid),
       .mac_wgen_col_data  (mac_wgen_col_data),
       .mac_wgen_col_sat   (mac_wgen_col_sat),
+      .dl_mac_ld_valid    (dl_mac_ld_valid),
+      .mac_dl_ld_ready    (mac_dl_ld_ready),
+      .dl_mac_ld_gen      (dl_mac_ld_gen),
+      .dl_mac_ld_bundle   (dl_mac_ld_bundle),
+      .mac_dl_ld_set      (mac_dl_ld_set),
+      .mac_wgen_dl_valid  (mac_wgen_dl_valid),
+      .wgen_mac_dl_ready  (wgen_mac_dl_ready),
+      .mac_wgen_dl_gen    (mac_wgen_dl_gen),
+      .mac_wgen_dl_bundle (mac_wgen_dl_bundle),
+      .mac_wgen_dl_set    (mac_wgen_dl_set),
+      .wgen_mac_dl_done   (wgen_mac_dl_done),
+      .wgen_mac_dl_set    (wgen_mac_dl_set),
+      .wgen_mac_dl_status (wgen_mac_dl_status),
+      .mac_dl_ld_done     (mac_dl_ld_done),
+      .mac_dl_ld_status   (mac_dl_ld_status),
+      .mac_dl_lost        (mac_dl_lost),
+      .dl_mac_free        (dl_mac_free),
       .dl_mac_valid       (dl_mac_valid),
       .mac_dl_ready       (mac_dl_ready),
       .dl_mac_beat        (dl_mac_beat),
       .dl_mac_set         (dl_mac_set),
+      .dl_mac_zero        (dl_mac_zero),
       .dl_mac_sym         (dl_mac_sym),
       .dl_mac_user        (dl_mac_user),
       .mac_dl_valid       (mac_dl_valid),
@@ -197,13 +233,23 @@ module tb_mac
   // ==========================================================================
   // Load responder
   // ==========================================================================
-  int   load_ready_percent;
-  int   load_gap_percent;
-  logic direct_valid;
-  int   direct_key;
-  logic direct_set;
-  int   loads_taken;
+  int load_ready_percent;
+  int load_gap_percent;
+  int loads_taken;
+  int dl_loads_taken;
   logic loader_idle;
+  logic dl_loader_idle;
+  logic ul_quad_valid;
+  logic ul_quad_set;
+  logic [QW-1:0] ul_quad_idx;
+  logic [4*L*WORD_W-1:0] ul_quad_data;
+  logic dl_quad_valid;
+  logic dl_quad_set;
+  logic [QW-1:0] dl_quad_idx;
+  logic [4*L*WORD_W-1:0] dl_quad_data;
+  logic dl_meta_valid;
+  logic dl_meta_set;
+  logic [META_W-1:0] dl_meta_data;
 
   tb_mac_loader #(
       .ANTS  (NKR_ANTENNAS),
@@ -214,18 +260,16 @@ module tb_mac
       .rst_n              (rst_n),
       .ready_percent      (load_ready_percent),
       .gap_percent        (load_gap_percent),
-      .direct_valid       (direct_valid),
-      .direct_key         (direct_key),
-      .direct_set         (direct_set),
+      .hold               (1'b0),
       .mac_wgen_ld_valid  (mac_wgen_ld_valid),
       .wgen_mac_ld_ready  (wgen_mac_ld_ready),
       .mac_wgen_ld_gen    (mac_wgen_ld_gen),
       .mac_wgen_ld_bundle (mac_wgen_ld_bundle),
       .mac_wgen_ld_set    (mac_wgen_ld_set),
-      .wgen_mac_quad_valid(wgen_mac_quad_valid),
-      .wgen_mac_quad_set  (wgen_mac_quad_set),
-      .wgen_mac_quad_idx  (wgen_mac_quad_idx),
-      .wgen_mac_quad_data (wgen_mac_quad_data),
+      .wgen_mac_quad_valid(ul_quad_valid),
+      .wgen_mac_quad_set  (ul_quad_set),
+      .wgen_mac_quad_idx  (ul_quad_idx),
+      .wgen_mac_quad_data (ul_quad_data),
       .wgen_mac_meta_valid(wgen_mac_meta_valid),
       .wgen_mac_meta_set  (wgen_mac_meta_set),
       .wgen_mac_meta_data (wgen_mac_meta_data),
@@ -235,6 +279,46 @@ module tb_mac
       .loads_taken        (loads_taken),
       .idle               (loader_idle)
   );
+
+  // The downlink loader holds its quads while the uplink loader is busy,
+  // as the single store port would
+  tb_mac_loader #(
+      .ANTS  (NKR_ANTENNAS),
+      .LAYERS(L),
+      .BASE  (0)
+  ) u_dl_loader (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ready_percent      (load_ready_percent),
+      .gap_percent        (load_gap_percent),
+      .hold               (!loader_idle),
+      .mac_wgen_ld_valid  (mac_wgen_dl_valid),
+      .wgen_mac_ld_ready  (wgen_mac_dl_ready),
+      .mac_wgen_ld_gen    (mac_wgen_dl_gen),
+      .mac_wgen_ld_bundle (mac_wgen_dl_bundle),
+      .mac_wgen_ld_set    (mac_wgen_dl_set),
+      .wgen_mac_quad_valid(dl_quad_valid),
+      .wgen_mac_quad_set  (dl_quad_set),
+      .wgen_mac_quad_idx  (dl_quad_idx),
+      .wgen_mac_quad_data (dl_quad_data),
+      .wgen_mac_meta_valid(dl_meta_valid),
+      .wgen_mac_meta_set  (dl_meta_set),
+      .wgen_mac_meta_data (dl_meta_data),
+      .wgen_mac_ld_done   (wgen_mac_dl_done),
+      .wgen_mac_ld_set    (wgen_mac_dl_set),
+      .wgen_mac_ld_status (wgen_mac_dl_status),
+      .loads_taken        (dl_loads_taken),
+      .idle               (dl_loader_idle)
+  );
+
+  assign wgen_mac_quad_valid = ul_quad_valid || dl_quad_valid;
+  assign wgen_mac_quad_set   = dl_quad_valid ? dl_quad_set : ul_quad_set;
+  assign wgen_mac_quad_idx   = dl_quad_valid ? dl_quad_idx : ul_quad_idx;
+  assign wgen_mac_quad_data  = dl_quad_valid ? dl_quad_data : ul_quad_data;
+
+  always @(posedge clk) begin
+    if (ul_quad_valid && dl_quad_valid) error("both loaders wrote a quad in one cycle");
+  end
 
   // ==========================================================================
   // Data RE driver (plays ing)
@@ -461,13 +545,13 @@ module tb_mac
     G_ROWS
   } gen_state_e;
 
-  gen_job_c   gen_q        [$];
+  gen_job_c   gen_q           [$];
   gen_job_c   gj;
   gen_state_e gstate;
   int         gj_row;
   int         gj_mu;
   int         row_percent;
-  exp_col_c   col_q        [$];
+  exp_col_c   col_q           [$];
   int         cols_checked;
   int         sat_cols;
   int         mu_pos_max_sent;
@@ -564,7 +648,7 @@ module tb_mac
   // Precoding beats (plays dl)
   // ==========================================================================
   class dl_beat_c;
-    int set;
+    int key;
     int beat;
     logic [47:0] user;
     int s_re[];
@@ -573,13 +657,24 @@ module tb_mac
     logic [2*SUM_W*LANES-1:0] sum;
   endclass
 
-  dl_beat_c dl_q       [$];
-  dl_beat_c dl_exp_q   [$];
-  dl_beat_c dl_cur;
-  bit       dl_active;
-  int       dl_percent;
-  int       dl_checked;
-  bundle_c  set_content[2];
+  typedef enum int {
+    P_IDLE,
+    P_REQ,
+    P_WAIT,
+    P_ISSUE
+  } dl_state_e;
+
+  dl_beat_c  dl_q          [$];
+  dl_beat_c  dl_exp_q      [$];
+  dl_beat_c  run_beats     [$];
+  dl_state_e pstate;
+  bundle_c   run_bundle;
+  logic      run_set;
+  bit        run_zero;
+  int        dl_percent;
+  int        dl_checked;
+  int        dl_lost;
+  int        dl_zero_beats;
 
   // x_a = sum_l a_la * s_l for the antennas of the beat
   function automatic logic [2*SUM_W*LANES-1:0] model_precode(bundle_c b, dl_beat_c d);
@@ -598,26 +693,55 @@ module tb_mac
     return v;
   endfunction
 
+  // One run is the beats of consecutive REs of one bundle. It asks for a
+  // set, waits for the load, issues its beats and frees the set, and asks
+  // again after losing the set to an uplink load.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dl_mac_valid <= 1'b0;
-      dl_active = 1'b0;
+      dl_mac_ld_valid <= 1'b0;
+      dl_mac_valid    <= 1'b0;
+      dl_mac_free     <= 1'b0;
+      pstate = P_IDLE;
+      run_beats.delete();
     end else begin
+      dl_mac_free <= 1'b0;
+      if (dl_mac_ld_valid && mac_dl_ld_ready) begin
+        run_set = mac_dl_ld_set;
+        pstate  = P_WAIT;
+      end
       if (dl_mac_valid && mac_dl_ready) begin
-        if (dl_cur.check) dl_cur.sum = model_precode(set_content[dl_cur.set], dl_cur);
-        dl_exp_q.push_back(dl_cur);
-        dl_active = 1'b0;
+        automatic dl_beat_c d = run_beats.pop_front();
+        if (d.check) d.sum = run_zero ? '0 : model_precode(run_bundle, d);
+        if (run_zero) dl_zero_beats++;
+        dl_exp_q.push_back(d);
+        if (run_beats.size() == 0) begin
+          if (!run_zero) dl_mac_free <= 1'b1;
+          pstate = P_IDLE;
+        end
       end
-      if (!dl_active && dl_q.size() != 0 && rng_chance(dl_percent)) begin
-        dl_cur    = dl_q.pop_front();
-        dl_active = 1'b1;
+      if (pstate == P_WAIT && mac_dl_ld_done) begin
+        run_zero = mac_dl_ld_status != 2'(LD_OK);
+        pstate   = P_ISSUE;
+      end else if (pstate == P_ISSUE && mac_dl_lost) begin
+        dl_lost++;
+        pstate = P_REQ;
       end
-      dl_mac_valid <= dl_active;
-      if (dl_active) begin
-        dl_mac_beat <= dl_cur.beat[NBW-1:0];
-        dl_mac_set  <= dl_cur.set[0];
-        dl_mac_user <= dl_cur.user;
-        dl_mac_sym  <= pack_lanes(dl_cur.s_re, dl_cur.s_im);
+      if (pstate == P_IDLE && dl_q.size() != 0 && rng_chance(dl_percent)) begin
+        automatic int key = dl_q[0].key;
+        while (dl_q.size() != 0 && dl_q[0].key == key) run_beats.push_back(dl_q.pop_front());
+        run_bundle = bundles[key];
+        pstate     = P_REQ;
+      end
+      dl_mac_ld_valid  <= pstate == P_REQ;
+      dl_mac_ld_gen    <= 19'(run_bundle == null ? 0 : run_bundle.gen);
+      dl_mac_ld_bundle <= 8'(run_bundle == null ? 0 : run_bundle.bundle);
+      dl_mac_valid     <= pstate == P_ISSUE;
+      if (pstate == P_ISSUE) begin
+        dl_mac_beat <= run_beats[0].beat[NBW-1:0];
+        dl_mac_set  <= run_set;
+        dl_mac_zero <= run_zero;
+        dl_mac_user <= run_beats[0].user;
+        dl_mac_sym  <= pack_lanes(run_beats[0].s_re, run_beats[0].s_im);
       end
     end
   end
@@ -753,8 +877,10 @@ module tb_mac
     end
   endtask
 
-  task automatic queue_dl(int res, int set, bit check);
+  // REs over the bundles of a generation, a few REs a bundle
+  task automatic queue_dl(int res, int gen, int count, bit check);
     for (int k = 0; k < res; k++) begin
+      int key = bundle_key(gen, (k / 3) % count);
       int s_re[] = new[L];
       int s_im[] = new[L];
       for (int l = 0; l < L; l++) begin
@@ -763,7 +889,7 @@ module tb_mac
       end
       for (int b = 0; b < NB; b++) begin
         dl_beat_c d = new();
-        d.set   = (set < 0) ? rng_range(0, 1) : set;
+        d.key   = key;
         d.beat  = b;
         d.user  = {16'hD1, 16'(k), 16'(b)};
         d.s_re  = s_re;
@@ -784,7 +910,7 @@ module tb_mac
   task automatic wait_drain(int limit, string phase);
     int n = 0;
     while ((send_q.size() != 0 || drv_active || exp_q.size() != 0 || gen_q.size() != 0
-            || gstate != G_IDLE || col_q.size() != 0 || dl_q.size() != 0 || dl_active
+            || gstate != G_IDLE || col_q.size() != 0 || dl_q.size() != 0 || pstate != P_IDLE
             || dl_exp_q.size() != 0) && n < limit) begin
       @(posedge clk);
       n++;
@@ -841,7 +967,8 @@ module tb_mac
     drv_enable         = 1'b0;
     drv_interval       = LINE_INTERVAL;
     drv_next_start     = 0;
-    direct_valid       = 1'b0;
+    dl_lost            = 0;
+    dl_zero_beats      = 0;
     drv_preload        = 1'b0;
     stall_cycles       = 0;
     // A falling edge after time zero resets every flop, random start values included
@@ -896,37 +1023,30 @@ module tb_mac
     gen_a = make_generation(10, 0, 0);
     for (int s = 0; s < 2; s++) make_symbol(gen_a, 10, 1, 2, 0, 0, 0, 0);
     queue_gen_jobs(3, NKR_ANTENNAS, 1'b0);
-    queue_dl(40, -1, 1'b0);
+    queue_dl(40, gen_a, 10, 1'b1);
     drv_interval = LINE_INTERVAL;
     wait_drain(400000, "arbitration");
-    $display("arbitration: input stall cycles %0d, %0d columns, %0d precoding beats", stall_cycles,
-             cols_checked, dl_checked);
+    $display("arbitration: input stall cycles %0d, %0d columns, %0d precoding beats, %0d sets lost",
+             stall_cycles, cols_checked, dl_checked, dl_lost);
     if (stall_cycles != 0)
       error($sformatf("detection lost %0d input cycles to sharing", stall_cycles));
 
     // ------------------------------------------------------------------------
     // E: precoding values, with weight generation and saturation
     // ------------------------------------------------------------------------
-    gen_a = make_generation(2, 0, 0);
-    set_content[0] = bundles[bundle_key(gen_a, 0)];
-    set_content[1] = bundles[bundle_key(gen_a, 1)];
-    for (int s = 0; s < 2; s++) begin
-      while (!loader_idle) @(posedge clk);
-      @(negedge clk);
-      direct_valid = 1'b1;
-      direct_key   = bundle_key(gen_a, s);
-      direct_set   = s[0];
-      @(negedge clk);
-      direct_valid = 1'b0;
-      wait_cycles(QUADS + 8);
-    end
+    gen_a = make_generation(6, 30, 30);
     dl_percent = 70;
-    queue_dl(30, -1, 1'b1);
+    load_ready_percent = 60;
+    load_gap_percent = 20;
+    queue_dl(60, gen_a, 6, 1'b1);
     queue_gen_jobs(2, NKR_ANTENNAS, 1'b1);
     queue_edge_job();
     wait_drain(200000, "precoding");
-    $display("precoding: %0d beats checked, %0d columns, %0d with saturation", dl_checked,
-             cols_checked, sat_cols);
+    $display("precoding: %0d beats checked, %0d zero, %0d columns, %0d with saturation",
+             dl_checked, dl_zero_beats, cols_checked, sat_cols);
+    if (dl_zero_beats == 0) error("no precoding run met a refused load");
+    load_ready_percent = 100;
+    load_gap_percent   = 0;
     if (sat_cols == 0) error("no saturated weight column was produced");
 
     // ------------------------------------------------------------------------
@@ -936,7 +1056,7 @@ module tb_mac
     gen_a = make_generation(6, 10, 10);
     make_symbol(gen_a, 6, 1, 2, 5, 0, 0, 2);
     queue_gen_jobs(2, NKR_ANTENNAS, 1'b0);
-    queue_dl(10, -1, 1'b0);
+    queue_dl(10, gen_a, 6, 1'b0);
     drv_interval = LINE_INTERVAL;
     wait_cycles(rng_range(150, 400));
     #3 set_reset(1'b1);
@@ -979,7 +1099,8 @@ module tb_mac
     // ------------------------------------------------------------------------
     while (!split_done) @(posedge clk);
     if (split_errors != 0) error($sformatf("%0d split mismatches", split_errors));
-    if (res_count == 0 || cols_checked == 0 || dl_checked == 0) error("a path was never exercised");
+    if (res_count == 0 || cols_checked == 0 || dl_checked == 0 || dl_lost == 0)
+      error("a path was never exercised");
     $display("mu extremes sent: %0d at +(2^19 - 1), %0d at -(2^19 - 1)", mu_pos_max_sent,
              mu_neg_max_sent);
     if (mu_pos_max_sent == 0 || mu_neg_max_sent == 0) error("a mu extreme was never sent");

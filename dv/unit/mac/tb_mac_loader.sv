@@ -17,9 +17,7 @@ module tb_mac_loader
     input  logic                            rst_n,
     input  int                              ready_percent,
     input  int                              gap_percent,
-    input  logic                            direct_valid,
-    input  int                              direct_key,
-    input  logic                            direct_set,
+    input  logic                            hold,
     input  logic                            mac_wgen_ld_valid,
     output logic                            wgen_mac_ld_ready,
     input  logic [                    18:0] mac_wgen_ld_gen,
@@ -54,7 +52,6 @@ module tb_mac_loader
   logic        cur_set;
   int          count;
   int          quad;
-  logic        direct;
 
   assign idle = state == L_IDLE;
 
@@ -72,14 +69,7 @@ module tb_mac_loader
       wgen_mac_ld_done    <= 1'b0;
       case (state)
         L_IDLE: begin
-          if (direct_valid) begin
-            // Set written outside the run protocol (precoding tests)
-            cur = bundles[direct_key];
-            cur_set           <= direct_set;
-            direct            <= 1'b1;
-            wgen_mac_ld_ready <= 1'b0;
-            state             <= L_META;
-          end else if (mac_wgen_ld_valid && wgen_mac_ld_ready) begin
+          if (mac_wgen_ld_valid && wgen_mac_ld_ready) begin
             automatic int key = bundle_key(int'(mac_wgen_ld_gen), int'(mac_wgen_ld_bundle));
             if (!bundles.exists(key)) begin
               $display("FAIL tb_mac: load of unknown bundle gen %0d bundle %0d", mac_wgen_ld_gen,
@@ -89,7 +79,6 @@ module tb_mac_loader
             cur = bundles[key];
             cur.loads++;
             cur_set           <= mac_wgen_ld_set;
-            direct            <= 1'b0;
             count             <= 2 + cur.delay;
             loads_taken       <= loads_taken + 1;
             wgen_mac_ld_ready <= 1'b0;
@@ -110,17 +99,17 @@ module tb_mac_loader
           wgen_mac_meta_set   <= cur_set;
           wgen_mac_meta_data  <= cur.meta[MT_LAYER_W*LAYERS+32-1:0];
           quad                <= 0;
-          state               <= (cur.status == LD_OK || direct) ? L_QUADS : L_DONE;
+          state               <= cur.status == LD_OK ? L_QUADS : L_DONE;
         end
         L_QUADS: begin
-          if (!rng_chance(gap_percent)) begin
+          if (!hold && !rng_chance(gap_percent)) begin
             automatic logic [4*MAX_LAYERS*WORD_W-1:0] data = cur.quad(quad, BASE);
             wgen_mac_quad_valid <= 1'b1;
             wgen_mac_quad_set   <= cur_set;
             wgen_mac_quad_idx   <= quad[$clog2(ANTS/4)-1:0];
             wgen_mac_quad_data  <= data[4*LAYERS*WORD_W-1:0];
             quad                <= quad + 1;
-            if (quad == QUADS - 1) state <= direct ? L_IDLE : L_DONE;
+            if (quad == QUADS - 1) state <= L_DONE;
           end
         end
         default: begin

@@ -69,6 +69,15 @@ module tb_mac_split
       logic [  LAYERS*WORD_W-1:0] mac_wgen_col_data;
       logic [         LAYERS-1:0] mac_wgen_col_sat;
       logic                       mac_dl_ready;
+      logic                       mac_dl_ld_ready;
+      logic                       mac_dl_ld_set;
+      logic                       mac_wgen_dl_valid;
+      logic [               18:0] mac_wgen_dl_gen;
+      logic [                7:0] mac_wgen_dl_bundle;
+      logic                       mac_wgen_dl_set;
+      logic                       mac_dl_ld_done;
+      logic [                1:0] mac_dl_ld_status;
+      logic                       mac_dl_lost;
       logic                       mac_dl_valid;
       logic [            NBW-1:0] mac_dl_beat;
       logic [               47:0] mac_dl_user;
@@ -125,10 +134,28 @@ module tb_mac_split
           .mac_wgen_col_valid (mac_wgen_col_valid),
           .mac_wgen_col_data  (mac_wgen_col_data),
           .mac_wgen_col_sat   (mac_wgen_col_sat),
+          .dl_mac_ld_valid    (1'b0),
+          .mac_dl_ld_ready    (mac_dl_ld_ready),
+          .dl_mac_ld_gen      ('0),
+          .dl_mac_ld_bundle   ('0),
+          .mac_dl_ld_set      (mac_dl_ld_set),
+          .mac_wgen_dl_valid  (mac_wgen_dl_valid),
+          .wgen_mac_dl_ready  (1'b0),
+          .mac_wgen_dl_gen    (mac_wgen_dl_gen),
+          .mac_wgen_dl_bundle (mac_wgen_dl_bundle),
+          .mac_wgen_dl_set    (mac_wgen_dl_set),
+          .wgen_mac_dl_done   (1'b0),
+          .wgen_mac_dl_set    (1'b0),
+          .wgen_mac_dl_status ('0),
+          .mac_dl_ld_done     (mac_dl_ld_done),
+          .mac_dl_ld_status   (mac_dl_ld_status),
+          .mac_dl_lost        (mac_dl_lost),
+          .dl_mac_free        (1'b0),
           .dl_mac_valid       (1'b0),
           .mac_dl_ready       (mac_dl_ready),
           .dl_mac_beat        ('0),
           .dl_mac_set         (1'b0),
+          .dl_mac_zero        (1'b0),
           .dl_mac_sym         ('0),
           .dl_mac_user        ('0),
           .mac_dl_valid       (mac_dl_valid),
@@ -146,9 +173,7 @@ module tb_mac_split
           .rst_n              (rst_n),
           .ready_percent      (100),
           .gap_percent        (10),
-          .direct_valid       (1'b0),
-          .direct_key         (0),
-          .direct_set         (1'b0),
+          .hold               (1'b0),
           .mac_wgen_ld_valid  (mac_wgen_ld_valid),
           .wgen_mac_ld_ready  (wgen_mac_ld_ready),
           .mac_wgen_ld_gen    (mac_wgen_ld_gen),

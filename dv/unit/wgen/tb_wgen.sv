@@ -149,6 +149,27 @@ module tb_wgen
   logic [             47:0] mac_dl_user;
   logic [2*SUM_W*LANES-1:0] mac_dl_sum;
   int                       busy_percent;
+  logic                     mac_wgen_dl_valid;
+  logic                     wgen_mac_dl_ready;
+  logic [             18:0] mac_wgen_dl_gen;
+  logic [              7:0] mac_wgen_dl_bundle;
+  logic                     mac_wgen_dl_set;
+  logic                     wgen_mac_dl_done;
+  logic                     wgen_mac_dl_set;
+  logic [              1:0] wgen_mac_dl_status;
+  logic [       META_W-1:0] wgen_dl_meta;
+  logic                     ld1_req;
+  logic [             18:0] ld1_gen;
+  logic [              7:0] ld1_bundle;
+  logic                     ld1_rd_req;
+  logic [       SLOT_W-1:0] ld1_rd_slot;
+  logic [           QW-1:0] ld1_rd_quad;
+  logic                     ld1_retire;
+  logic                     mac_dl_ld_ready;
+  logic                     mac_dl_ld_set;
+  logic                     mac_dl_ld_done;
+  logic [              1:0] mac_dl_ld_status;
+  logic                     mac_dl_lost;
 
   nkr_wgen #(
       .NKR_ANTENNAS(NKR_ANTENNAS),
@@ -201,6 +222,28 @@ module tb_wgen
       .mac_wgen_ld_gen      (mac_wgen_ld_gen),
       .mac_wgen_ld_bundle   (mac_wgen_ld_bundle),
       .mac_wgen_ld_set      (mac_wgen_ld_set),
+      .mac_wgen_dl_valid    (mac_wgen_dl_valid),
+      .wgen_mac_dl_ready    (wgen_mac_dl_ready),
+      .mac_wgen_dl_gen      (mac_wgen_dl_gen),
+      .mac_wgen_dl_bundle   (mac_wgen_dl_bundle),
+      .mac_wgen_dl_set      (mac_wgen_dl_set),
+      .ld1_req              (ld1_req),
+      .ld1_gen              (ld1_gen),
+      .ld1_bundle           (ld1_bundle),
+      .wst_ld1_done         (1'b0),
+      .wst_ld1_status       (2'd0),
+      .wst_ld1_slot         ({SLOT_W{1'b0}}),
+      .wst_ld1_meta         ({META_W{1'b0}}),
+      .ld1_rd_req           (ld1_rd_req),
+      .ld1_rd_slot          (ld1_rd_slot),
+      .ld1_rd_quad          (ld1_rd_quad),
+      .wst_ld1_rd_gnt       (1'b0),
+      .wst_ld1_rd_valid     (1'b0),
+      .ld1_retire           (ld1_retire),
+      .wgen_mac_dl_done     (wgen_mac_dl_done),
+      .wgen_mac_dl_set      (wgen_mac_dl_set),
+      .wgen_mac_dl_status   (wgen_mac_dl_status),
+      .wgen_dl_meta         (wgen_dl_meta),
       .wgen_mac_quad_valid  (wgen_mac_quad_valid),
       .wgen_mac_quad_set    (wgen_mac_quad_set),
       .wgen_mac_quad_idx    (wgen_mac_quad_idx),
@@ -275,10 +318,28 @@ module tb_wgen
       .mac_wgen_col_valid (mac_wgen_col_valid),
       .mac_wgen_col_data  (mac_wgen_col_data),
       .mac_wgen_col_sat   (mac_wgen_col_sat),
+      .dl_mac_ld_valid    (1'b0),
+      .mac_dl_ld_ready    (mac_dl_ld_ready),
+      .dl_mac_ld_gen      (19'd0),
+      .dl_mac_ld_bundle   (8'd0),
+      .mac_dl_ld_set      (mac_dl_ld_set),
+      .mac_wgen_dl_valid  (mac_wgen_dl_valid),
+      .wgen_mac_dl_ready  (wgen_mac_dl_ready),
+      .mac_wgen_dl_gen    (mac_wgen_dl_gen),
+      .mac_wgen_dl_bundle (mac_wgen_dl_bundle),
+      .mac_wgen_dl_set    (mac_wgen_dl_set),
+      .wgen_mac_dl_done   (wgen_mac_dl_done),
+      .wgen_mac_dl_set    (wgen_mac_dl_set),
+      .wgen_mac_dl_status (wgen_mac_dl_status),
+      .mac_dl_ld_done     (mac_dl_ld_done),
+      .mac_dl_ld_status   (mac_dl_ld_status),
+      .mac_dl_lost        (mac_dl_lost),
+      .dl_mac_free        (1'b0),
       .dl_mac_valid       (1'b0),
       .mac_dl_ready       (mac_dl_ready),
       .dl_mac_beat        ({NBW{1'b0}}),
       .dl_mac_set         (1'b0),
+      .dl_mac_zero        (1'b0),
       .dl_mac_sym         ({(LANES * WORD_W) {1'b0}}),
       .dl_mac_user        (48'd0),
       .mac_dl_valid       (mac_dl_valid),
@@ -484,7 +545,7 @@ module tb_wgen
     int gap;
   endclass
 
-  inv_beat_c inv_q       [$];
+  inv_beat_c inv_q               [$];
   inv_beat_c inv_cur;
   bit        inv_active;
   int        inv_percent;

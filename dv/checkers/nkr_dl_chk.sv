@@ -1,0 +1,183 @@
+// ============================================================================
+// nkr_dl_chk.sv  Bound checker for the downlink unit
+// ============================================================================
+
+module nkr_dl_chk #(
+    parameter int NKR_ANTENNAS = 64,
+    parameter int NKR_LAYERS   = 16,
+    parameter int NKR_PRBS     = 273
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         cfg_root,
+    input logic         dl_in_tvalid,
+    input logic         dl_in_tready,
+    input logic         dl_out_tvalid,
+    input logic         dl_out_tready,
+    input logic [511:0] dl_out_tdata,
+    input logic [ 47:0] dl_out_tuser,
+    input logic         dl_out_tlast,
+    input logic         dl_up_dl_ready,
+    input logic         dl_dn_valid,
+    input logic         lnk_dn_dl_ready,
+    input logic [255:0] dl_dn_data,
+    input logic         dl_dn_last,
+    input logic         dl_pin_bind_valid,
+    input logic         dl_pin_unpin_valid,
+    input logic         dl_pin_release_valid,
+    input logic         dl_mac_ld_valid,
+    input logic         dl_mac_valid,
+    input logic         mac_dl_ready,
+    input logic         dl_mac_zero,
+    input logic         mac_dl_valid,
+    input logic         seq_cal_req,
+    input logic         dl_cal_ack,
+    // Internal state
+    input logic [  1:0] run_state,
+    input logic         run_valid,
+    input int           credit,
+    input logic         out_wr_valid,
+    input logic         out_wr_ready,
+    input logic [  1:0] ctx_busy,
+    input logic         ctx_next
+);
+
+  localparam int OUT_DEPTH = 16;
+  localparam logic [1:0] RUN_WAIT = 2'd1;
+  localparam logic [1:0] RUN_READY = 2'd2;
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen_q = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+    else reset_seen_q <= 1'b0;
+  end
+
+  a_reset_closed :
+  assert property (@(posedge clk) reset_seen_q |-> !dl_in_tready && !dl_up_dl_ready
+      && !dl_out_tvalid && !dl_dn_valid && !dl_mac_valid && !dl_mac_ld_valid
+      && !dl_pin_bind_valid);
+
+  // --------------------------------------------------------------------------
+  // Stream handshakes
+  // --------------------------------------------------------------------------
+  a_out_held :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      dl_out_tvalid && !dl_out_tready |=> dl_out_tvalid && $stable(
+      dl_out_tdata
+  ) && $stable(
+      dl_out_tuser
+  ) && $stable(
+      dl_out_tlast
+  ));
+
+  a_dn_held :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      dl_dn_valid && !lnk_dn_dl_ready |=> dl_dn_valid && $stable(
+      dl_dn_data
+  ) && $stable(
+      dl_dn_last
+  ));
+
+  a_input_at_root :
+  assert property (@(posedge clk) disable iff (reset_seen_q) !cfg_root |-> !dl_in_tready);
+
+  a_frames_off_root :
+  assert property (@(posedge clk) disable iff (reset_seen_q) cfg_root |-> !dl_up_dl_ready);
+
+  a_cal_one_ack :
+  assert property (@(posedge clk) disable iff (reset_seen_q) dl_cal_ack |-> seq_cal_req);
+
+  // --------------------------------------------------------------------------
+  // Output FIFO and credits
+  // --------------------------------------------------------------------------
+  a_out_fifo_room :
+  assert property (@(posedge clk) disable iff (reset_seen_q) out_wr_valid |-> out_wr_ready);
+
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (reset_seen_q) credit >= 0 && credit <= OUT_DEPTH);
+
+  // --------------------------------------------------------------------------
+  // Runs and pins
+  // --------------------------------------------------------------------------
+  a_beat_with_weights :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      dl_mac_valid && !dl_mac_zero |-> run_valid && run_state == RUN_READY);
+
+  a_load_for_open_run :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      dl_mac_ld_valid |-> run_valid && run_state != RUN_WAIT);
+
+  a_pin_ports_apart :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      !(dl_pin_unpin_valid && dl_pin_release_valid));
+
+  logic ctx_free_q;
+
+  always @(posedge clk) ctx_free_q <= !(ctx_next ? ctx_busy[1] : ctx_busy[0]);
+
+  a_bind_free_context :
+  assert property (@(posedge clk) disable iff (reset_seen_q) dl_pin_bind_valid |-> ctx_free_q);
+
+  a_one_bind :
+  assert property (@(posedge clk) disable iff (reset_seen_q)
+      dl_pin_bind_valid |=> !dl_pin_bind_valid);
+
+  // --------------------------------------------------------------------------
+  // Beats in, beats out
+  // --------------------------------------------------------------------------
+  int in_flight;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_flight <= 0;
+    else in_flight <= in_flight + int'(dl_mac_valid && mac_dl_ready) - int'(mac_dl_valid);
+  end
+
+  a_no_beat_lost :
+  assert property (@(posedge clk) disable iff (reset_seen_q) in_flight >= 0 && in_flight <= 6);
+
+endmodule
+
+bind nkr_dl nkr_dl_chk #(
+    .NKR_ANTENNAS(NKR_ANTENNAS),
+    .NKR_LAYERS  (NKR_LAYERS),
+    .NKR_PRBS    (NKR_PRBS)
+) u_dl_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_root            (cfg_root),
+    .dl_in_tvalid        (dl_in_tvalid),
+    .dl_in_tready        (dl_in_tready),
+    .dl_out_tvalid       (dl_out_tvalid),
+    .dl_out_tready       (dl_out_tready),
+    .dl_out_tdata        (dl_out_tdata),
+    .dl_out_tuser        (dl_out_tuser),
+    .dl_out_tlast        (dl_out_tlast),
+    .dl_up_dl_ready        (dl_up_dl_ready),
+    .dl_dn_valid         (dl_dn_valid),
+    .lnk_dn_dl_ready        (lnk_dn_dl_ready),
+    .dl_dn_data          (dl_dn_data),
+    .dl_dn_last          (dl_dn_last),
+    .dl_pin_bind_valid   (dl_pin_bind_valid),
+    .dl_pin_unpin_valid  (dl_pin_unpin_valid),
+    .dl_pin_release_valid(dl_pin_release_valid),
+    .dl_mac_ld_valid     (dl_mac_ld_valid),
+    .dl_mac_valid        (dl_mac_valid),
+    .mac_dl_ready        (mac_dl_ready),
+    .dl_mac_zero         (dl_mac_zero),
+    .mac_dl_valid        (mac_dl_valid),
+    .seq_cal_req         (seq_cal_req),
+    .dl_cal_ack          (dl_cal_ack),
+    .run_state           (u_run.dl_run_state_q),
+    .run_valid           (u_run.dl_run_valid_q),
+    .credit              (int'(u_run.dl_credit_q)),
+    .out_wr_valid        (u_out.dl_c3_v_q),
+    .out_wr_ready        (u_out.dl_fifo_wr_ready),
+    .ctx_busy            (u_in.dl_ctx_busy_q),
+    .ctx_next            (u_in.dl_ctx_next_q)
+);

@@ -1,0 +1,281 @@
+// ============================================================================
+// nkr_dl_out.v  Calibration, rounding, saturation and antenna output
+// ============================================================================
+
+module nkr_dl_out #(
+    parameter NKR_ANTENNAS = 64,
+    parameter NKR_LAYERS   = 16,
+    parameter NKR_PRBS     = 273,
+    parameter OUT_DEPTH    = 16
+) (
+    input                                        clk,
+    input                                        rst_n,
+    input                                        seq_cal_req,
+    input                                        seq_cal_we,
+    input      [                  NKR_ANT_W-1:0] seq_cal_addr,
+    input      [                           31:0] seq_cal_wdata,
+    output reg                                   dl_cal_ack,
+    output                                       dl_cal_err,
+    output reg [                           31:0] dl_cal_rdata,
+    input                                        mac_dl_valid,
+    input      [             NKR_BEAT_IDX_W-1:0] mac_dl_beat,
+    input      [          NKR_DL_OUT_USER_W-1:0] mac_dl_user,
+    input      [2*(2*NKR_EST_W+5)*NKR_LANES-1:0] mac_dl_sum,
+    output                                       dl_out_tvalid,
+    input                                        dl_out_tready,
+    output     [                 NKR_BEAT_W-1:0] dl_out_tdata,
+    output     [          NKR_DL_OUT_USER_W-1:0] dl_out_tuser,
+    output                                       dl_out_tlast,
+    output                                       dl_out_pop,
+    output reg [               NKR_ANTENNAS-1:0] dl_sat_inc,
+    output reg                                   dl_sat_beat,
+    output reg                                   dl_re_out,
+    output reg [              NKR_DL_FLAG_W-1:0] dl_re_out_flags
+);
+
+  `include "nkr_defs.vh"
+  `include "nkr_build.vh"
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam S_W = 2 * NKR_EST_W + 5;
+  localparam C_W = NKR_SAMPLE_W;
+  localparam PROD_W = S_W + C_W;
+  localparam Z_W = PROD_W + 1;
+  localparam OUT_SHIFT = 30;
+  localparam R_W = Z_W - OUT_SHIFT;
+  localparam OUT_ADDR_W = $clog2(OUT_DEPTH);
+  localparam FIFO_W = NKR_BEAT_W + NKR_DL_OUT_USER_W + 1;
+  localparam DL_FL_SAT = 3;
+
+  localparam [31:0] CAL_UNITY = 32'h0000_4000;
+  localparam [Z_W-1:0] ROUND_HALF = {{(Z_W - OUT_SHIFT) {1'b0}}, 1'b1, {(OUT_SHIFT - 1) {1'b0}}};
+  localparam [NKR_SAMPLE_W-1:0] OUT_POS = NKR_SAMPLE_MAX;
+  localparam [NKR_SAMPLE_W-1:0] OUT_NEG = {1'b1, {(NKR_SAMPLE_W - 2) {1'b0}}, 1'b1};
+  localparam integer BEATS_LESS_ONE = NKR_BEATS - 1;
+  localparam [NKR_BEAT_IDX_W-1:0] BEAT_LAST = BEATS_LESS_ONE[NKR_BEAT_IDX_W-1:0];
+
+  // ==========================================================================
+  // Calibration table
+  // ==========================================================================
+  // Flops, because every beat reads 16 entries at once. A write lands in the
+  // acknowledge cycle, and a beat whose read is in the same cycle still sees
+  // the old coefficient.
+  reg [31:0] dl_cal_q[0:NKR_ANTENNAS-1];
+
+  wire dl_cal_write = seq_cal_req && !dl_cal_ack && seq_cal_we;
+
+  integer ant_idx;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (ant_idx = 0; ant_idx < NKR_ANTENNAS; ant_idx = ant_idx + 1) begin
+        dl_cal_q[ant_idx] <= CAL_UNITY;
+      end
+      dl_cal_ack   <= 1'b0;
+      dl_cal_rdata <= 32'd0;
+    end else begin
+      dl_cal_ack <= seq_cal_req && !dl_cal_ack;
+      if (dl_cal_write) begin
+        dl_cal_q[seq_cal_addr] <= seq_cal_wdata;
+      end
+      if (seq_cal_req && !dl_cal_ack) begin
+        dl_cal_rdata <= seq_cal_we ? 32'd0 : dl_cal_q[seq_cal_addr];
+      end
+    end
+  end
+
+  assign dl_cal_err = 1'b0;
+
+  // ==========================================================================
+  // Stage c1: sums and the beat's coefficients
+  // ==========================================================================
+  reg                         dl_c1_v_q;
+  reg                         dl_c2_v_q;
+  reg                         dl_c3_v_q;
+  reg [NKR_DL_OUT_USER_W-1:0] dl_c1_user_q;
+  reg [NKR_DL_OUT_USER_W-1:0] dl_c2_user_q;
+  reg [NKR_DL_OUT_USER_W-1:0] dl_c3_user_q;
+  reg [   NKR_BEAT_IDX_W-1:0] dl_c1_beat_q;
+  reg [   NKR_BEAT_IDX_W-1:0] dl_c2_beat_q;
+  reg [   NKR_BEAT_IDX_W-1:0] dl_c3_beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_c1_v_q <= 1'b0;
+      dl_c2_v_q <= 1'b0;
+      dl_c3_v_q <= 1'b0;
+    end else begin
+      dl_c1_v_q <= mac_dl_valid;
+      dl_c2_v_q <= dl_c1_v_q;
+      dl_c3_v_q <= dl_c2_v_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mac_dl_valid) begin
+      dl_c1_user_q <= mac_dl_user;
+      dl_c1_beat_q <= mac_dl_beat;
+    end
+    if (dl_c1_v_q) begin
+      dl_c2_user_q <= dl_c1_user_q;
+      dl_c2_beat_q <= dl_c1_beat_q;
+    end
+    if (dl_c2_v_q) begin
+      dl_c3_user_q <= dl_c2_user_q;
+      dl_c3_beat_q <= dl_c2_beat_q;
+    end
+  end
+
+  // ==========================================================================
+  // Lanes: c2 products, c3 complex sum with rounding, then clamp
+  // ==========================================================================
+  wire [NKR_BEAT_W-1:0] dl_out_data;
+  wire [ NKR_LANES-1:0] dl_lane_sat;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NKR_LANES; lane = lane + 1) begin : g_lane
+      reg signed  [   S_W-1:0] dl_c1_sre_q;
+      reg signed  [   S_W-1:0] dl_c1_sim_q;
+      reg signed  [   C_W-1:0] dl_c1_cre_q;
+      reg signed  [   C_W-1:0] dl_c1_cim_q;
+      reg signed  [PROD_W-1:0] dl_c2_rr_q;
+      reg signed  [PROD_W-1:0] dl_c2_ii_q;
+      reg signed  [PROD_W-1:0] dl_c2_ri_q;
+      reg signed  [PROD_W-1:0] dl_c2_ir_q;
+      reg signed  [   R_W-1:0] dl_c3_re_q;
+      reg signed  [   R_W-1:0] dl_c3_im_q;
+      reg         [      31:0] dl_coef;
+
+      // The low bits only carry the rounding into the kept part
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [   Z_W-1:0] dl_c2_re = dl_c2_rr_q - dl_c2_ii_q + $signed(ROUND_HALF);
+      wire signed [   Z_W-1:0] dl_c2_im = dl_c2_ri_q + dl_c2_ir_q + $signed(ROUND_HALF);
+      /* verilator lint_on UNUSEDSIGNAL */
+      integer                  beat;
+
+      always @(*) begin
+        dl_coef = 32'd0;
+        for (beat = 0; beat < NKR_BEATS; beat = beat + 1) begin
+          if (mac_dl_beat == beat[NKR_BEAT_IDX_W-1:0]) begin
+            dl_coef = dl_cal_q[16*beat+lane];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (mac_dl_valid) begin
+          dl_c1_sre_q <= mac_dl_sum[lane*2*S_W+:S_W];
+          dl_c1_sim_q <= mac_dl_sum[lane*2*S_W+S_W+:S_W];
+          dl_c1_cre_q <= dl_coef[C_W-1:0];
+          dl_c1_cim_q <= dl_coef[2*C_W-1:C_W];
+        end
+        if (dl_c1_v_q) begin
+          dl_c2_rr_q <= dl_c1_cre_q * dl_c1_sre_q;
+          dl_c2_ii_q <= dl_c1_cim_q * dl_c1_sim_q;
+          dl_c2_ri_q <= dl_c1_cre_q * dl_c1_sim_q;
+          dl_c2_ir_q <= dl_c1_cim_q * dl_c1_sre_q;
+        end
+        if (dl_c2_v_q) begin
+          dl_c3_re_q <= dl_c2_re[Z_W-1:OUT_SHIFT];
+          dl_c3_im_q <= dl_c2_im[Z_W-1:OUT_SHIFT];
+        end
+      end
+
+      wire signed [R_W-1:0] dl_re_r = dl_c3_re_q;
+      wire signed [R_W-1:0] dl_im_r = dl_c3_im_q;
+      wire signed [R_W-1:0] dl_pos = {{(R_W - NKR_SAMPLE_W) {1'b0}}, OUT_POS};
+      wire dl_re_hi = dl_re_r > dl_pos;
+      wire dl_re_lo = dl_re_r < -dl_pos;
+      wire dl_im_hi = dl_im_r > dl_pos;
+      wire dl_im_lo = dl_im_r < -dl_pos;
+
+      wire [NKR_SAMPLE_W-1:0] dl_re_o = dl_re_hi ? OUT_POS : (dl_re_lo ? OUT_NEG
+          : dl_re_r[NKR_SAMPLE_W-1:0]);
+      wire [NKR_SAMPLE_W-1:0] dl_im_o = dl_im_hi ? OUT_POS : (dl_im_lo ? OUT_NEG
+          : dl_im_r[NKR_SAMPLE_W-1:0]);
+
+      assign dl_out_data[lane*NKR_CSAMPLE_W+:NKR_CSAMPLE_W] = {dl_im_o, dl_re_o};
+      assign dl_lane_sat[lane] = dl_re_hi || dl_re_lo || dl_im_hi || dl_im_lo;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Output FIFO
+  // ==========================================================================
+  wire                         dl_sat = |dl_lane_sat;
+  wire                         dl_c3_last = dl_c3_beat_q == BEAT_LAST;
+  reg  [NKR_DL_OUT_USER_W-1:0] dl_c3_tuser;
+
+  always @(*) begin
+    dl_c3_tuser = dl_c3_user_q;
+    dl_c3_tuser[NKR_DOUT_FLAG_LSB+DL_FL_SAT] = dl_sat;
+  end
+
+  // Credits in the run stage keep a place for every beat in flight, so the
+  // FIFO never refuses a write. The bound checker watches both flags.
+  wire                dl_fifo_wr_ready;
+  wire                dl_fifo_rd_valid;
+  wire [  FIFO_W-1:0] dl_fifo_head;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OUT_ADDR_W:0] dl_fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nkr_fifo_ram #(
+      .WIDTH (FIFO_W),
+      .DEPTH (OUT_DEPTH),
+      .ADDR_W(OUT_ADDR_W)
+  ) u_out_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(dl_c3_v_q),
+      .wr_ready(dl_fifo_wr_ready),
+      .wr_data ({dl_c3_last, dl_c3_tuser, dl_out_data}),
+      .rd_valid(dl_fifo_rd_valid),
+      .rd_ready(dl_out_tready),
+      .rd_data (dl_fifo_head),
+      .count   (dl_fifo_count)
+  );
+
+  wire unused_wr_ready = dl_fifo_wr_ready;
+
+  assign dl_out_tvalid = dl_fifo_rd_valid;
+  assign dl_out_tdata  = dl_fifo_head[NKR_BEAT_W-1:0];
+  assign dl_out_tuser  = dl_fifo_head[NKR_BEAT_W+:NKR_DL_OUT_USER_W];
+  assign dl_out_tlast  = dl_fifo_head[FIFO_W-1];
+  assign dl_out_pop    = dl_out_tvalid && dl_out_tready;
+
+  // ==========================================================================
+  // Saturation and RE events
+  // ==========================================================================
+  reg [NKR_BEATS-1:0] dl_c3_beat_hot;
+  integer hot_idx;
+  integer sat_idx;
+
+  always @(*) begin
+    for (hot_idx = 0; hot_idx < NKR_BEATS; hot_idx = hot_idx + 1) begin
+      dl_c3_beat_hot[hot_idx] = dl_c3_beat_q == hot_idx[NKR_BEAT_IDX_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_sat_inc      <= {NKR_ANTENNAS{1'b0}};
+      dl_sat_beat     <= 1'b0;
+      dl_re_out       <= 1'b0;
+      dl_re_out_flags <= {NKR_DL_FLAG_W{1'b0}};
+    end else begin
+      for (sat_idx = 0; sat_idx < NKR_BEATS; sat_idx = sat_idx + 1) begin
+        dl_sat_inc[16*sat_idx+:16] <= (dl_c3_v_q && dl_c3_beat_hot[sat_idx]) ? dl_lane_sat
+            : {NKR_LANES{1'b0}};
+      end
+      dl_sat_beat <= dl_c3_v_q && dl_sat;
+      dl_re_out <= dl_out_pop && dl_out_tlast;
+      dl_re_out_flags <= (dl_out_pop && dl_out_tlast)
+          ? dl_out_tuser[NKR_DOUT_FLAG_LSB+:NKR_DL_FLAG_W] : {NKR_DL_FLAG_W{1'b0}};
+    end
+  end
+
+endmodule
