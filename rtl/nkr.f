@@ -9,4 +9,6 @@
 -f rtl/wgen/nkr_wgen.f
 -f rtl/mac/nkr_mac.f
 -f rtl/post/nkr_post.f
+-f rtl/dl/nkr_dl.f
+-f rtl/link/nkr_link.f
 rtl/nkr_top.v
