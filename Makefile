@@ -19,7 +19,8 @@ VERIBLE_FORMAT ?= verible-verilog-format
 # Yosys and the flow hang in abc under a long TMPDIR.
 export TMPDIR  := /tmp
 
-.PHONY: all accept lint test elab synth synth-probe flow_home model numerics format-check clean FORCE
+.PHONY: all accept lint test elab formal mutants mutants-draw synth synth-probe flow_home model \
+        numerics format-check clean FORCE
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -67,6 +68,10 @@ SLANG_FLAGS += -Wno-unused-def
 # most of their names go unused in any one module.
 SLANG_FLAGS += --suppress-warnings rtl/include/
 
+# ANSI port lists take their widths from the localparam headers, which are
+# included in the module body after the port list.
+SLANG_FLAGS += --allow-use-before-declare
+
 lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
 
 lint-verilator-%: $(FILELIST) FORCE
@@ -85,54 +90,113 @@ format-check:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-# Test T lives in dv/unit/T or dv/top/T: tb_T.sv holds module tb_T, files.f
-# lists the sources (paths from the repository root, DPI C or C++ included,
-# tb_T.sv added last unless listed), seeds.txt the fixed seeds and
-# vflags.txt extra Verilator flags.
-UNIT_TESTS := common ing che wst gram inv mac wgen post seq
-TOP_TESTS  := smoke uc1_short corners resets backpressure regs sweep_a16_l4 sweep_a32_l8 \
-              sweep_a64_l8
-
-# Long acceptance runs, outside CI
-ACCEPT_TESTS := uc1_full
+# Each top-level test is dv/top/tests/<test>.svh, built into tb_top once per
+# configuration and selected with +test. Each folder of dv/unit is a unit
+# test with its own testbench. A run is named test/build/seed.
+RUNS        := $(shell dv/bin/list_runs)
+CI_RUNS     := $(patsubst ci/%,%,$(filter ci/%,$(RUNS)))
+ACCEPT_RUNS := $(patsubst accept/%,%,$(filter accept/%,$(RUNS)))
+UNIT_TESTS  := $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
 
 TEST_TIMEOUT ?= 900
-ALL_TESTS    := $(UNIT_TESTS) $(TOP_TESTS)
-TEST_RESULTS := $(ALL_TESTS:%=$(BUILD_DIR)/test/%/result) $(BUILD_DIR)/test/numpy/result
+NUMPY_RESULT := $(BUILD_DIR)/test/numpy/result
 
-test_dir = $(if $(filter $(1),$(TOP_TESTS) $(ACCEPT_TESTS)),dv/top/$(1),dv/unit/$(1))
+run_results = $(1:%=$(BUILD_DIR)/test/%/result)
+run_test    = $(word 1,$(subst /, ,$(1)))
+runs_of     = $(foreach run,$(2),$(if $(filter $(1),$(call run_test,$(run))),$(run)))
+run_build   = $(strip $(if $(filter $(call run_test,$(1)),$(UNIT_TESTS)), \
+  $(BUILD_DIR)/unit/$(call run_test,$(1))/$(word 2,$(subst /, ,$(1))), \
+  $(BUILD_DIR)/top/$(word 2,$(subst /, ,$(1)))))
 
-# C and C++ sources are compiled inside the build folder, so they include
-# project headers by their path from the repository root.
-export NKR_VERILATOR = $(VERILATOR) --binary --timing --assert -Wall $(WAIVERS) -j 2 \
-  --x-assign unique --x-initial unique --timescale 1ns/1ps -CFLAGS -I$(CURDIR)
+# The C++ of each build is compiled by a make of its own under this make's
+# job server. C and C++ sources include project headers by their path from
+# the repository root.
+export NKR_VERILATOR = $(VERILATOR) --cc --exe --main --timing --assert -Wall $(WAIVERS) \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps --output-split-cfuncs 1000 \
+  -CFLAGS -I$(CURDIR)
 export NKR_TEST_TIMEOUT = $(TEST_TIMEOUT)
 
-test: $(TEST_RESULTS)
-	@if [ -z "$(strip $(ALL_TESTS))" ]; then echo "No test in UNIT_TESTS or TOP_TESTS" >&2; exit 1; fi
-	@cat $(TEST_RESULTS) | awk ' \
-	  { count[$$1]++ } \
-	  $$1 == "FAIL" || $$1 == "XFAIL" || $$1 == "XPASS" { print } \
-	  END { \
-	    printf "%d xfail, %d xpass\n", count["XFAIL"], count["XPASS"]; \
-	    printf "%d passed, %d failed\n", count["PASS"] + count["XPASS"], count["FAIL"]; \
-	    exit count["FAIL"] > 0 \
-	  }'
+# ccache, where installed, lets a mutant build or a rebuild after a small
+# change compile only the C++ files that changed.
+export OBJCACHE   := $(notdir $(shell command -v ccache))
+export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
 
-test-%: $(BUILD_DIR)/test/%/result
-	@true
+summarize = awk '{ count[$$1]++ } \
+  $$1 == "FAIL" || $$1 == "XFAIL" || $$1 == "XPASS" { print } \
+  END { \
+    printf "%d xfail, %d xpass\n", count["XFAIL"], count["XPASS"]; \
+    printf "%d passed, %d failed\n", count["PASS"] + count["XPASS"], count["FAIL"]; \
+    exit count["FAIL"] > 0 || NR == 0 \
+  }' $(1) /dev/null
+
+test: $(call run_results,$(CI_RUNS)) $(NUMPY_RESULT)
+	@$(call summarize,$^)
+
+accept: $(call run_results,$(ACCEPT_RUNS))
+	@$(call summarize,$^)
+
+.SECONDEXPANSION:
+test-%: $$(call run_results,$$(call runs_of,$$*,$$(CI_RUNS) $$(ACCEPT_RUNS))) \
+        $$(if $$(filter numpy,$$*),$$(NUMPY_RESULT))
+	@$(if $^,,echo "No test or unit named $*" >&2; exit 1)
+	@$(call summarize,$^)
+
+$(BUILD_DIR)/test/%/result: $$(call run_build,$$*)/build.log FORCE
+	@dv/bin/run_test $* $(call run_build,$*) $(@D) $(KNOWN_FAILURES)
+
+$(BUILD_DIR)/top/%/build.log: FORCE
+	@dv/bin/build_tb top $* $(@D)
+
+$(BUILD_DIR)/unit/%/build.log: FORCE
+	@dv/bin/build_tb $(subst /, ,$*) $(@D)
 
 # The model's double-precision path against NumPy's linear solver
-$(BUILD_DIR)/test/numpy/result: FORCE
+$(NUMPY_RESULT): FORCE
 	@mkdir -p $(@D)
 	@if python3 dv/model/check_numpy.py > $(@D)/numpy.log 2>&1; then \
 	  echo "PASS numpy:1" | tee $@; else echo "FAIL numpy:1 (see $(@D)/numpy.log)" | tee $@; fi
 
-accept: $(ACCEPT_TESTS:%=$(BUILD_DIR)/test/%/result)
-	@cat $^
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+# Each row of the table is applied to its own copy of rtl/ and run against
+# the last build of its unit test, whose unmutated runs must pass for the row
+# to count.
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANTS        := $(shell awk -F'\t' '/^M[0-9]/ { print $$1 }' $(MUTANT_TABLE) 2>/dev/null)
+MUTANT_UNITS   := $(sort $(shell awk -F'\t' '/^M[0-9]/ { print $$8 }' $(MUTANT_TABLE) 2>/dev/null))
+MUTANT_TIMEOUT ?= 300
+export MUTANT_TIMEOUT
 
-$(BUILD_DIR)/test/%/result: FORCE
-	@dv/bin/run_test $* $(call test_dir,$*) $(@D) $(KNOWN_FAILURES)
+last_build     = $(word 2,$(subst /, ,$(lastword $(call runs_of,$(1),$(CI_RUNS)))))
+MUTANT_BASE    := $(foreach unit,$(MUTANT_UNITS),$(filter $(unit)/$(call last_build,$(unit))/%,$(CI_RUNS)))
+
+mutants: $(MUTANTS:%=$(BUILD_DIR)/mutants/%/result) $(call run_results,$(MUTANT_BASE))
+	@dv/mutants/report $(BUILD_DIR)/mutants $(call run_results,$(MUTANT_BASE))
+
+$(BUILD_DIR)/mutants/%/result: FORCE
+	@dv/mutants/run $* $(@D)
+
+mutants-draw:
+	@dv/mutants/draw $(BUILD_DIR)/mutants
+
+# ----------------------------------------------------------------------------
+# Formal proofs (outside CI)
+# ----------------------------------------------------------------------------
+SBY          ?= sby
+FORMAL_JOBS  := $(patsubst formal/%.sby,%,$(wildcard formal/*/*.sby))
+
+formal: $(FORMAL_JOBS:%=$(BUILD_DIR)/formal/%.result)
+	@$(call summarize,$^)
+
+# sby exits with 0 only when every task ends in PASS, so an UNKNOWN, ERROR or
+# TIMEOUT result fails the job.
+$(BUILD_DIR)/formal/%.result: formal/%.sby FORCE
+	@mkdir -p $(@D)
+	@if ! command -v $(SBY) >/dev/null; then echo "FAIL formal/$* ($(SBY) is not on PATH)" | tee $@; \
+	elif (cd $(<D) && $(SBY) -f --prefix $(abspath $(basename $@)) $(<F)) > $(basename $@).log 2>&1; \
+	  then echo "PASS formal/$*" | tee $@; \
+	  else echo "FAIL formal/$* ($$(tail -1 $(basename $@).log | cut -c1-60), see $(basename $@).log)" | tee $@; fi
 
 # ----------------------------------------------------------------------------
 # Inverter numerics study and model cross-check (outside CI, about 12 min)
@@ -167,10 +231,51 @@ FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=2
 flow_home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point to OpenROAD-flow-scripts" >&2; exit 1; }
 
-synth: $(FILELIST) flow_home
-	$(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD_DIR))/syn synth
-	$(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD_DIR))/syn \
-	  run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_timing
+# The whole design does not fit one run, so each unit is synthesized at full
+# size on its own and timed with the port budgets of nkr.sdc. A unit may be
+# run at fewer layers with SYNTH_LAYERS_<unit>, which keeps every datapath
+# width.
+SYNTH_UNITS ?= ing seq post wgen wst che inv gram mac
+
+# At 16 layers mac holds 256 and gram 136 complex MACs, about 2.4 and 1.3
+# million cells. che, at 1.1 million cells, takes 72 minutes, so these two
+# are run at fewer layers.
+SYNTH_LAYERS_mac  ?= 4
+SYNTH_LAYERS_gram ?= 8
+
+SYNTH_DIR   := $(BUILD_DIR)/syn
+SYNTH_ROWS  := $(SYNTH_UNITS:%=$(SYNTH_DIR)/rows/%)
+
+synth_layers = $(or $(SYNTH_LAYERS_$(1)),16)
+synth_flow   = $(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYNTH_DIR)) \
+  DESIGN_NAME=nkr_$(1) NKR_LAYERS=$(call synth_layers,$(1)) FLOW_VARIANT=l$(call synth_layers,$(1))
+synth_report = $(SYNTH_DIR)/reports/asap7/nkr_$(1)/l$(call synth_layers,$(1))
+
+synth: $(SYNTH_ROWS)
+	@printf "%-6s %6s %9s %8s %6s %12s %8s %8s %8s %8s %8s %8s %7s %7s %9s %8s\n" unit layers \
+	  cells regs macros area_um2 raw_ps wns_ps reg_ps in_ps out_ps hold_ps failing buffers \
+	  wall_s peak_mb
+	@cat $(SYNTH_ROWS)
+
+synth-%: $(SYNTH_DIR)/rows/%
+	@cat $<
+
+$(SYNTH_DIR)/rows/%: $(FILELIST) flow_home FORCE
+	@mkdir -p $(@D)
+	@rm -rf $(foreach d,logs objects reports results,$(SYNTH_DIR)/$(d)/asap7/nkr_$*/l$(call synth_layers,$*))
+	@echo "synth $* at $(call synth_layers,$*) layers"
+	@/usr/bin/time -v -o $(SYNTH_DIR)/$*.time $(call synth_flow,$*) synth > $(SYNTH_DIR)/$*.log 2>&1 \
+	  || { echo "synth $* failed, see $(SYNTH_DIR)/$*.log" >&2; exit 1; }
+	@/usr/bin/time -v -o $(SYNTH_DIR)/$*.timing.time $(call synth_flow,$*) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_timing \
+	  > $(SYNTH_DIR)/$*.timing.log 2>&1 \
+	  || { echo "timing $* failed, see $(SYNTH_DIR)/$*.timing.log" >&2; exit 1; }
+	@awk -F': ' '/Elapsed \(wall clock\)/ { n = split($$2, t, ":"); s = 0; \
+	  for (i = 1; i <= n; i++) s = s * 60 + t[i]; wall += s } \
+	  /Maximum resident/ && $$2 / 1024 > peak { peak = $$2 / 1024 } \
+	  END { printf "%9.0f %8.0f\n", wall, peak }' $(SYNTH_DIR)/$*.time $(SYNTH_DIR)/$*.timing.time \
+	  > $(SYNTH_DIR)/$*.cost
+	@paste -d ' ' $(call synth_report,$*)/synth_row.txt $(SYNTH_DIR)/$*.cost > $@
 
 # Arithmetic timing probes: each probe through synthesis and floorplan in
 # each flow variant, then one table row a pipeline stage.

@@ -55,8 +55,29 @@ export VERILOG_INCLUDE_DIRS = $(patsubst +%,%,$(filter +%,$(NKR_FLIST)))
 # ----------------------------------------------------------------------------
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# ANSI port lists take their widths from the localparam headers, which are
+# included in the module body after the port list.
+export SYNTH_SLANG_ARGS   = --allow-use-before-declare
+
 export VERILOG_DEFINES    = -D NKR_ASAP7_MACROS
 export ADDER_MAP_FILE     =
+
+# Yosys turns the case tables of che (divide and modulo, 4,608 bits) and inv
+# (reciprocal square root, 5,632 bits) into ROMs, which are mapped to gates
+# but still counted against the memory limit, so the limit is raised to the
+# largest table for the units that hold them.
+ifneq ($(filter nkr_top nkr_che nkr_inv,$(DESIGN_NAME)),)
+  export SYNTH_MEMORY_MAX_BITS = 5632
+endif
+
+# ABC's speed script spends most of an hour on a unit of 1.4 million gates
+# (che), so gram and inv are mapped with the area script, which can leave
+# their slack somewhat worse than the speed script would. mac stays on the
+# speed script because the area script went past 12 GB on mac at 4 layers.
+ifneq ($(filter nkr_inv nkr_gram,$(DESIGN_NAME)),)
+  export ABC_AREA = 1
+endif
 
 # RAM macros the RAM wrapper can map to. The PDK ships no GDS for them.
 NKR_MACROS ?= fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \

@@ -6,7 +6,7 @@
 # ----------------------------------------------------------------------------
 # Read and elaborate
 # ----------------------------------------------------------------------------
-read_slang -f rtl/nkr.f --top nkr_top -G NKR_ANTENNAS=64 -G NKR_LAYERS=16 -G NKR_PRBS=273
+read_slang -f rtl/nkr.f --top nkr_top -G NKR_ANTENNAS=64 -G NKR_LAYERS=16 -G NKR_PRBS=273 --allow-use-before-declare
 hierarchy -check -top nkr_top
 proc
 

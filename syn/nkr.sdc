@@ -1,5 +1,5 @@
 # ============================================================================
-# nkr.sdc  Clocks and port delays for Nekkar-MIMO
+# nkr.sdc  Clocks and port delays for the top level and each unit
 # ============================================================================
 # ASAP7 units: picoseconds and femtofarads.
 
@@ -10,75 +10,168 @@
 set clk_period  2035.0
 set pclk_period 10000.0
 
-create_clock -name clk  -period $clk_period  [get_ports clk]
-create_clock -name pclk -period $pclk_period [get_ports pclk]
+create_clock -name clk -period $clk_period [get_ports clk]
 
-# The APB bridge crosses through synchronizers only.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+set has_pclk [expr {[llength [get_ports -quiet pclk]] > 0}]
+if {$has_pclk} {
+  create_clock -name pclk -period $pclk_period [get_ports pclk]
 
-# ----------------------------------------------------------------------------
-# Port groups
-# ----------------------------------------------------------------------------
-set apb_pattern   {^(psel|penable|pwrite|paddr|pwdata|pstrb|pprot|prdata|pready|pslverr)(\[[0-9]+\])?$}
-set reset_pattern {^(rst_n|presetn)$}
-
-set core_inputs  {}
-set core_outputs {}
-set apb_inputs   {}
-set apb_outputs  {}
-
-foreach port [all_inputs -no_clocks] {
-  set name [get_full_name $port]
-  if {[regexp $reset_pattern $name]} {
-    continue
-  }
-  if {[regexp $apb_pattern $name]} {
-    lappend apb_inputs $port
-  } else {
-    lappend core_inputs $port
-  }
+  # The APB bridge crosses through synchronizers only
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
 }
 
-foreach port [all_outputs] {
-  if {[regexp $apb_pattern [get_full_name $port]]} {
-    lappend apb_outputs $port
-  } else {
-    lappend core_outputs $port
+# ----------------------------------------------------------------------------
+# Budgets
+# ----------------------------------------------------------------------------
+# Ports of the chip connect to the link SerDes or a neighbouring block, which
+# may put logic on its side, so the chip keeps 1,235 ps of the core period.
+set chip_in_max  800.0
+set chip_in_min  100.0
+set chip_out_max 800.0
+set chip_out_min -50.0
+
+set apb_in_max   4000.0
+set apb_in_min   200.0
+set apb_out_max  4000.0
+set apb_out_min  -100.0
+
+# Unit ports are registered at both ends unless listed below. Such a port
+# gets 150 ps for clock-to-output and wire at the driving end and 150 ps for
+# wire and setup at the taking end, so nearly the whole period belongs to the
+# logic inside the unit.
+set reg_in_max   150.0
+set reg_in_min   20.0
+set reg_out_max  150.0
+set reg_out_min  0.0
+
+# A port that the RTL drives through logic after its last register shares
+# the period evenly with the unit that takes it.
+set half_period  [expr {$clk_period / 2.0}]
+
+# ----------------------------------------------------------------------------
+# Port classes
+# ----------------------------------------------------------------------------
+# Ports of the chip, by name
+set chip_pattern  {^(ul_in_|ul_out_|dl_in_|dl_out_|up_tx_|up_rx_|dn0_tx_|dn0_rx_|dn1_tx_|dn1_rx_|irq$)}
+set apb_pattern   {^(psel|penable|pwrite|paddr|pwdata|prdata|pready|pslverr)$}
+set reset_pattern {^(rst_n|presetn)$}
+
+# Unit ports driven through logic (a mux, gate or feed-through after the last
+# register), found in the elaborated RTL of the default build, including the
+# nets that the top level gathers or selects through gates. The list must be
+# refreshed when a unit changes which outputs it registers.
+set shared_ports {
+  che_pil_rdata        che_wr_quad          che_wr_slot
+  dl_mac_ld_valid      dl_mac_valid
+  gram_err             gram_inv_data        gram_inv_last        gram_inv_valid
+  gram_rd_req          gram_taken_slot      gram_taken_valid     gram_up_data
+  gram_up_last         gram_up_valid
+  ing_dat_bundle       ing_dat_data         ing_dat_flags        ing_dat_gen
+  ing_dat_last         ing_dat_snap         ing_dat_tag          ing_dat_valid
+  inv_err              inv_gram_ready       inv_wgen_data        inv_wgen_last
+  inv_wgen_valid
+  lnk_c0_det_data      lnk_c0_det_last      lnk_c0_det_valid     lnk_c0_gram_data
+  lnk_c0_gram_last     lnk_c0_gram_valid    lnk_c1_det_data      lnk_c1_det_last
+  lnk_c1_det_valid     lnk_c1_gram_data     lnk_c1_gram_last     lnk_c1_gram_valid
+  lnk_link_up          lnk_up_det_ready     lnk_up_gram_ready
+  mac_dat_ready        mac_dl_beat          mac_dl_ld_ready      mac_dl_ld_set
+  mac_dl_ready         mac_dl_user          mac_re_bundle        mac_re_flags
+  mac_re_gen           mac_re_meta          mac_re_snap          mac_re_tag
+  mac_re_valid         mac_wgen_dl_bundle   mac_wgen_dl_gen      mac_wgen_dl_set
+  mac_wgen_dl_valid    mac_wgen_ld_bundle   mac_wgen_ld_gen      mac_wgen_ld_set
+  mac_wgen_ld_valid    mac_wgen_row_ready
+  post_c0_det_ready    post_c1_det_ready    post_up_data         post_up_last
+  post_up_valid
+  seq_sched_class
+  ld0_rd_req           ld0_req              ld1_rd_req           ld1_req
+  wgen_err             wgen_inv_ready       wgen_mac_dl_ready    wgen_mac_ld_ready
+  wgen_mac_meta_data   wgen_mac_meta_valid  wgen_mac_quad_data   wgen_mac_quad_idx
+  wgen_mac_quad_set    wgen_mac_quad_valid  wgen_rd_req          wgen_rd_slot
+  wgen_wr_data         wgen_wr_quad         wgen_wr_req          wgen_wr_slot
+  wst_gram_rd_gnt      wst_ld0_rd_gnt       wst_ld1_rd_gnt       wst_wgen_rd_gnt
+  wst_wgen_wr_gnt
+  top_cnt              top_err
+}
+
+proc port_base {port} {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} base
+  return $base
+}
+
+proc port_class {base} {
+  global chip_pattern apb_pattern shared_ports
+  if {[regexp $apb_pattern $base]} {
+    return apb
   }
+  if {[regexp $chip_pattern $base]} {
+    return chip
+  }
+  if {[lsearch -exact $shared_ports $base] >= 0} {
+    return shared
+  }
+  return reg
 }
 
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
-# Core ports connect to registers of the neighboring block or of the link
-# SerDes. Inputs arrive 800 ps (max) and 100 ps (min) after the edge, and
-# outputs must be valid 800 ps before the next edge (max) and held 50 ps
-# after it (min).
-set_input_delay  -clock clk -max 800.0 $core_inputs
-set_input_delay  -clock clk -min 100.0 $core_inputs
-set_output_delay -clock clk -max 800.0 $core_outputs
-set_output_delay -clock clk -min -50.0 $core_outputs
-
-# APB inputs arrive 4,000 ps (max) and 200 ps (min) after the edge, and
-# outputs must be valid 4,000 ps before the next edge and held 100 ps after
-# it.
-if {[llength $apb_inputs] > 0} {
-  set_input_delay  -clock pclk -max 4000.0 $apb_inputs
-  set_input_delay  -clock pclk -min 200.0  $apb_inputs
+foreach port [all_inputs -no_clocks] {
+  set base [port_base $port]
+  if {[regexp $reset_pattern $base]} {
+    continue
+  }
+  switch [port_class $base] {
+    apb {
+      set_input_delay -clock pclk -max $apb_in_max $port
+      set_input_delay -clock pclk -min $apb_in_min $port
+    }
+    chip {
+      set_input_delay -clock clk -max $chip_in_max $port
+      set_input_delay -clock clk -min $chip_in_min $port
+    }
+    shared {
+      set_input_delay -clock clk -max $half_period $port
+      set_input_delay -clock clk -min $reg_in_min  $port
+    }
+    default {
+      set_input_delay -clock clk -max $reg_in_max $port
+      set_input_delay -clock clk -min $reg_in_min $port
+    }
+  }
 }
-if {[llength $apb_outputs] > 0} {
-  set_output_delay -clock pclk -max 4000.0 $apb_outputs
-  set_output_delay -clock pclk -min -100.0 $apb_outputs
+
+foreach port [all_outputs] {
+  switch [port_class [port_base $port]] {
+    apb {
+      set_output_delay -clock pclk -max $apb_out_max $port
+      set_output_delay -clock pclk -min $apb_out_min $port
+    }
+    chip {
+      set_output_delay -clock clk -max $chip_out_max $port
+      set_output_delay -clock clk -min $chip_out_min $port
+    }
+    shared {
+      set_output_delay -clock clk -max $half_period $port
+      set_output_delay -clock clk -min $reg_out_min $port
+    }
+    default {
+      set_output_delay -clock clk -max $reg_out_max $port
+      set_output_delay -clock clk -min $reg_out_min $port
+    }
+  }
 }
 
 # Resets are asserted asynchronously and released through the reset
 # synchronizers, so the port-to-synchronizer paths are not timed. The delays
 # are still given so that every port is constrained.
-set_input_delay  -clock clk  -max 800.0  [get_ports rst_n]
-set_input_delay  -clock clk  -min 100.0  [get_ports rst_n]
-set_input_delay  -clock pclk -max 4000.0 [get_ports presetn]
-set_input_delay  -clock pclk -min 200.0  [get_ports presetn]
-set_false_path -from [get_ports {rst_n presetn}]
+set_input_delay -clock clk -max $reg_in_max [get_ports rst_n]
+set_input_delay -clock clk -min $reg_in_min [get_ports rst_n]
+set_false_path -from [get_ports rst_n]
+if {[llength [get_ports -quiet presetn]] > 0} {
+  set_input_delay -clock pclk -max $apb_in_max [get_ports presetn]
+  set_input_delay -clock pclk -min $apb_in_min [get_ports presetn]
+  set_false_path -from [get_ports presetn]
+}
 
 # ----------------------------------------------------------------------------
 # Drive and load
