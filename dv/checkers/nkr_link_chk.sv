@@ -24,7 +24,10 @@ module nkr_link_chk (
     input logic [1:0] full,
     input logic       flush,
     input logic       go,
-    input logic       tx_busy
+    input logic       tx_busy,
+    input logic       rx_valid,
+    input logic       rx_ctrl,
+    input logic       rx_write
 );
 
   localparam int CREDITS = 16;
@@ -120,6 +123,35 @@ module nkr_link_chk (
   assert property (go |-> !tx_busy);
 
   // --------------------------------------------------------------------------
+  // Receive buffer writes
+  // --------------------------------------------------------------------------
+  // A buffer write is the payload beat that arrived on the line five clocks
+  // earlier. The history is reset with the port and the check also runs in
+  // reset, because the buffer RAM has no reset and keeps whatever is written.
+  logic [4:0] payload_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      payload_seen_q <= '0;
+    end else begin
+      payload_seen_q <= {payload_seen_q[3:0], rx_valid && !rx_ctrl};
+    end
+  end
+
+  // Writes before the first reset come from the random power-up state, so
+  // the flag starts clear whatever the initial-state randomization does
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  a_write_from_line :
+  assert property (disable iff (!reset_seen) rx_write |-> payload_seen_q[4]);
+
+  // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
   c_credit_empty :
@@ -158,5 +190,8 @@ bind nkr_link_port nkr_link_chk u_link_chk (
     .full      (rx_full),
     .flush     (rx_flush),
     .go        (go),
-    .tx_busy   (tx_busy)
+    .tx_busy   (tx_busy),
+    .rx_valid  (rx_valid),
+    .rx_ctrl   (rx_ctrl),
+    .rx_write  (wr_en)
 );

@@ -15,6 +15,7 @@ module tb_link;
   // Set when the RAM wrapper maps to the register-file macros
   parameter int TB_MACROS = 0;
 
+  `include "nkr_defs.vh"
   `include "nkr_link_defs.vh"
 
   localparam int HOP = 49;
@@ -433,6 +434,12 @@ module tb_link;
   logic [ 31:0] mon_crc    [LINES];
   logic         mon_open   [LINES];
   longint       mon_units  [LINES];
+  longint       mon_nacks  [LINES];
+
+  // Set while no fault is injected and no chip is reset
+  bit           clean;
+  string        clean_what;
+  longint       clean_nacks;
 
   task automatic monitor_close(input int d);
     logic [255:0] header;
@@ -452,7 +459,11 @@ module tb_link;
     for (int d = 0; d < LINES; d++) begin
       mon_open[d]  = 1'b0;
       mon_units[d] = 0;
+      mon_nacks[d] = 0;
     end
+    clean       = 1'b0;
+    clean_what  = "";
+    clean_nacks = 0;
   end
 
   always @(posedge clk) begin
@@ -464,6 +475,12 @@ module tb_link;
       if (!rst_n[LINE_SENDER[d]]) mon_open[d] = 1'b0;
       if (mon_open[d] && !(beat[257] && !beat[256])) monitor_close(d);
       if (beat[257] && beat[256]) begin
+        if (beat[NKR_LINK_TYPE_LSB+:NKR_LINK_TYPE_W] == NKR_LINK_T_NACK) begin
+          mon_nacks[d]++;
+          if (clean) begin
+            fail($sformatf("%s: line %0d carried a NACK with no fault injected", clean_what, d));
+          end
+        end
         mon_header[d] = beat[255:0];
         mon_crc[d]    = NKR_LINK_CRC_INIT;
         mon_open[d]   = 1'b1;
@@ -664,6 +681,20 @@ module tb_link;
     end
   end
 
+  // No error or replay is flagged while the lines are clean
+  always @(posedge clk) begin
+    if (clean) begin
+      for (int c = 0; c < CHIPS; c++) begin
+        if (link_err[c][NKR_ERR_LINK_CRC] || link_cnt[c][NKR_CNT_CRC]) begin
+          fail($sformatf("%s: chip %0d flagged a CRC error with no fault injected", clean_what, c));
+        end
+        if (link_err[c][NKR_ERR_REPLAY] || link_cnt[c][NKR_CNT_REPLAY]) begin
+          fail($sformatf("%s: chip %0d flagged a replay with no fault injected", clean_what, c));
+        end
+      end
+    end
+  end
+
   // Flushes of the four joined ports: parent dn0, child 0 up, parent dn1,
   // child 1 up
   longint flushes[4];
@@ -764,6 +795,19 @@ module tb_link;
     set_sinks(60);
   endtask
 
+  task automatic clean_lines(input bit on, input string what);
+    longint nacks;
+    nacks = 0;
+    for (int d = 0; d < LINES; d++) nacks += mon_nacks[d];
+    if (on) begin
+      clean_what  = what;
+      clean_nacks = nacks;
+    end else if (clean) begin
+      $display("  %s: %0d NACKs with clean lines", clean_what, nacks - clean_nacks);
+    end
+    clean = on;
+  endtask
+
   task automatic faults_off();
     for (int d = 0; d < LINES; d++) begin
       crc_rate[d]     = 0;
@@ -822,6 +866,7 @@ module tb_link;
     first_cycle_access("power-up child 1", D_C1_GRAM);
     first_cycle_access("power-up parent", D_INV);
     wait_up("power-up", start);
+    clean_lines(1'b1, "power-up");
     drain("power-up");
 
     // One beat on an idle link waits out the frame flush timer
@@ -840,6 +885,7 @@ module tb_link;
              last_latency[0], last_latency[1], last_latency[2], last_latency[3],
              last_latency[4], last_latency[5], last_latency[6], last_latency[7]);
     drain("idle latency");
+    clean_lines(1'b0, "");
   endtask
 
   task automatic scenario_line_rate();
@@ -860,6 +906,7 @@ module tb_link;
       pace_tokens[driver[c]] = 0;
       drive_on[driver[c]]    = 1'b1;
     end
+    clean_lines(1'b1, "line rate");
     clocks(2000);
     start = cycle;
     foreach (driver[c]) begin
@@ -892,6 +939,7 @@ module tb_link;
       longint worst_before;
       worst_before     = worst_latency[1];
       worst_latency[1] = 0;
+      clean_lines(1'b0, "");
       last_error_cycle = 0;
       chosen_fault[1]  = F_PAYLOAD;
       chosen_skip[1]   = 0;
