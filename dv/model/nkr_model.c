@@ -110,6 +110,7 @@ typedef struct {
   int sc_count;
   int received;
   int truncated;
+  int pilot_unset;
   int64_t s_re[NA][NL];
   int64_t s_im[NA][NL];
   int64_t zz;
@@ -142,6 +143,7 @@ struct nkr_model {
   uint32_t commit;
   uint32_t sched[NKR_M_SLOTS];
   uint32_t pilot[NKR_M_PILOTS];
+  uint8_t pilot_written[NKR_M_PILOTS];
   uint32_t err;
   uint32_t irq_en;
   uint64_t cnt[NKR_M_COUNTERS];
@@ -191,6 +193,9 @@ struct nkr_model {
   uint64_t re_measured;
   double cond_worst;
   int out_sat_seen;
+
+  /* Bundles closed while set time out before their weights are valid */
+  int force_timeout;
 };
 
 /* ============================================================================
@@ -209,7 +214,7 @@ static void cfg_reset(nkr_cfg_t *c)
   c->gain_ref = 0;
   c->floor = 0x0400; /* 1.0 input LSB^2 in UF16 with bias 0 */
   c->zf_th = 0x0010;
-  c->mm_th = 0x0200;
+  c->mm_th = 0x4000;
   c->bto = 4096;
   c->cto = 4096;
   c->mto = 4096;
@@ -222,7 +227,7 @@ int nkr_cfg_legal(const nkr_cfg_t *c, int layers, int prbs)
   if (c->k < 1 || c->k > layers || c->k > 12 * pc) return 0;
   if (c->l != 2 && c->l != 4) return 0;
   if (c->p != 1 && c->p != 2 && c->p != 4) return 0;
-  if (c->f < 2 || c->f > 6) return 0;
+  if (c->f < 1 || c->f > 6) return 0;
   if (c->prb_count < 1 || c->prb_first + c->prb_count > prbs) return 0;
   int nb = c->p > 0 ? c->prb_count / c->p : 0;
   if (nb < 1) nb = 1;
@@ -230,13 +235,13 @@ int nkr_cfg_legal(const nkr_cfg_t *c, int layers, int prbs)
   return 1;
 }
 
-/* F from the mean complex sample power of a pilot symbol by the rule of the
- * numerics study, held to the legal range 2 to 6 */
+/* F from the mean aligned sample power of a pilot symbol, held to the legal
+ * range 1 to 6 */
 int nkr_model_f_rule(double p_rms)
 {
   if (!(p_rms > 0.0)) return 6;
   int f = (int)floor(15.0 - log2(p_rms) / 2.0);
-  if (f < 2) f = 2;
+  if (f < 1) f = 1;
   if (f > 6) f = 6;
   return f;
 }
@@ -307,6 +312,11 @@ void nkr_model_verbose(nkr_model_t *m, int level)
   m->verbose = level;
 }
 
+void nkr_model_force_timeout(nkr_model_t *m, int on)
+{
+  m->force_timeout = on;
+}
+
 void nkr_model_reset(nkr_model_t *m)
 {
   if (m->verbose) fprintf(stderr, "model: reset\n");
@@ -316,6 +326,7 @@ void nkr_model_reset(nkr_model_t *m)
   m->commit = 0;
   memset(m->sched, 0, sizeof(m->sched));
   memset(m->pilot, 0, sizeof(m->pilot));
+  memset(m->pilot_written, 0, sizeof(m->pilot_written));
   m->err = 0;
   m->irq_en = 0;
   memset(m->cnt, 0, sizeof(m->cnt));
@@ -384,6 +395,12 @@ static void cfg_write(nkr_cfg_t *c, uint32_t addr, uint32_t d)
   }
 }
 
+/* COMMIT target field {slot, sfn} of a slot key {sfn, slot} */
+static uint32_t slot_target(uint32_t slot_key)
+{
+  return ((slot_key & 31u) << 10) | ((slot_key >> 5) & 1023u);
+}
+
 void nkr_model_apb_write(nkr_model_t *m, uint32_t addr, uint32_t data)
 {
   if (addr == 0x08) {
@@ -393,11 +410,18 @@ void nkr_model_apb_write(nkr_model_t *m, uint32_t addr, uint32_t data)
     cfg_write(&m->shadow, addr, data);
   } else if (addr == 0x3C) {
     m->commit = data & 0x80007FFFu;
+
+    /* A target equal to the slot in progress is refused at the write */
+    if ((m->commit >> 31) && m->have_prev && (m->commit & 0x7FFFu) == slot_target(m->prev_slot_key)) {
+      m->commit &= 0x7FFFu;
+      m->err |= 1u << NKR_M_ERR_CFG_LATE;
+      if (m->verbose) fprintf(stderr, "model: late COMMIT 0x%08x refused\n", data);
+    }
     if (m->verbose) fprintf(stderr, "model: COMMIT 0x%08x\n", m->commit);
   } else if (addr == 0x44) {
     m->err &= ~data;
   } else if (addr == 0x48) {
-    m->irq_en = data & 0x3FFFFFu;
+    m->irq_en = data & 0xFFFFFFu;
   } else if (addr >= 0x80 && addr < 0xC0 && (addr & 3u) == 0) {
     m->cnt[(addr - 0x80) / 4] = 0;
   } else if (addr >= 0x400 && addr < 0x400 + 4 * NKR_M_SLOTS && (addr & 3u) == 0) {
@@ -406,6 +430,7 @@ void nkr_model_apb_write(nkr_model_t *m, uint32_t addr, uint32_t data)
     m->sat_cnt[(addr - 0x800) / 4] = 0;
   } else if (addr >= 0x4000 && addr < 0x8000 && (addr & 3u) == 0) {
     m->pilot[(addr - 0x4000) / 4] = data;
+    m->pilot_written[(addr - 0x4000) / 4] = 1;
   }
 }
 
@@ -520,7 +545,7 @@ static void bundle_close(nkr_model_t *m, acc_t *acc)
   free(g->b[acc->bundle]);
   g->b[acc->bundle] = b;
 
-  if (acc->truncated) {
+  if (acc->truncated || acc->pilot_unset) {
     b->valid = 0;
     b->resid = 0;
     b->dof = 0;
@@ -561,7 +586,7 @@ static void bundle_close(nkr_model_t *m, acc_t *acc)
       proj += nkr_m_rnd(mag * recip, 24);
     }
   }
-  b->resid = wrap_signed(acc->zz - proj, 48);
+  b->resid = wrap_signed(acc->zz - proj, 54);
   {
     int d = acc->received - k;
     if (d < 0) d = 0;
@@ -640,6 +665,11 @@ static void bundle_close(nkr_model_t *m, acc_t *acc)
   if (bflags & (1u << NKR_M_BF_WEIGHT_SAT)) m->err |= 1u << NKR_M_ERR_WEIGHT_SAT;
   b->bflags = bflags;
   b->valid = b->inv.body && !(bflags & (1u << NKR_M_BF_INVALID));
+  if (b->valid && m->force_timeout) {
+    b->valid = 0;
+    b->bflags |= (1u << NKR_M_BF_TIMEOUT) | (1u << NKR_M_BF_INVALID);
+    m->err |= 1u << NKR_M_ERR_BUNDLE_TO;
+  }
   if (b->valid) {
     m->cnt[NKR_M_CNT_BUNDLE_OK]++;
   } else {
@@ -957,6 +987,10 @@ static void process_re(nkr_model_t *m, int beats_seen)
     int i = pos % l_cov;
     int g = block % groups;
     uint32_t pv = m->pilot[sc & (NKR_M_PILOTS - 1)];
+    if (!m->pilot_written[sc & (NKR_M_PILOTS - 1)]) {
+      acc->pilot_unset = 1;
+      m->err |= 1u << NKR_M_ERR_PILOT_UNSET;
+    }
     int64_t p_re = (int16_t)(pv & 0xFFFFu);
     int64_t p_im = (int16_t)(pv >> 16);
     for (int a = 0; a < na; a++) {

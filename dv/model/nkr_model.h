@@ -75,6 +75,8 @@ extern "C" {
 #define NKR_M_ERR_FIFO_OVF   17
 #define NKR_M_ERR_NO_WEIGHTS 19
 #define NKR_M_ERR_COMMIT     20
+#define NKR_M_ERR_CFG_LATE   22
+#define NKR_M_ERR_PILOT_UNSET 23
 
 /* Counters */
 #define NKR_M_CNT_UL_RE_IN   0
@@ -143,7 +145,7 @@ typedef struct {
   int f;
   int zf;
   uint32_t flags;                 /* bundle flags of the tag beat */
-  int64_t resid;                  /* 48-bit signed */
+  int64_t resid;                  /* 54-bit signed */
   uint32_t dof;
   int64_t g_re[NKR_M_MAX_LAYERS][NKR_M_MAX_LAYERS]; /* upper triangle used */
   int64_t g_im[NKR_M_MAX_LAYERS][NKR_M_MAX_LAYERS];
@@ -302,6 +304,10 @@ int nkr_cfg_legal(const nkr_cfg_t *c, int layers, int prbs);
 
 /* Log of model events to stderr when level > 0 */
 void nkr_model_verbose(nkr_model_t *m, int level);
+
+/* Timing the model does not predict: while on, every bundle that closes
+ * valid is taken as timed out (CFG_BTO below the weight-ready time) */
+void nkr_model_force_timeout(nkr_model_t *m, int on);
 
 /* ----------------------------------------------------------------------------
  * Stimulus generator

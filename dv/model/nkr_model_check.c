@@ -67,7 +67,7 @@ static void scenario_default(scenario_t *s)
   s->twin_a = -1;
   s->twin_b = -1;
   s->floor = 0x0400;
-  s->mm_th = 0x0200;
+  s->mm_th = 0x4000;
 }
 
 typedef struct {
@@ -330,7 +330,7 @@ static void check_scenarios(void)
     if (cases[i].twin) {
       s.twin_a = 1;
       s.twin_b = 5;
-      s.mm_th = 0x1000;
+      s.mm_th = 0x4000;
     }
     run_scenario(&s, &r);
     printf("model %-18s F %d cond %6.1f dB  err %7.1f dB  sinr err %.3f dB  bounds %.2f %.2f"
@@ -466,9 +466,168 @@ static int dump_case(int argc, char **argv)
   return 0;
 }
 
+/* ============================================================================
+ * MMSE near-singularity threshold study
+ * ========================================================================= */
+/* Bundles of one slot whose data REs carry NEAR_SING, for CFG_MM_TH = mm_th */
+static int near_sing_bundles(const scenario_t *base, uint32_t mm_th, int *bundles)
+{
+  scenario_t s = *base;
+  s.mm_th = mm_th;
+  nkr_model_t *m = nkr_model_new(s.antennas, s.layers, s.prbs);
+  nkr_gen_t *g = nkr_gen_new(s.antennas, s.layers, s.seed);
+  nkr_gen_set(g, "k", s.k);
+  nkr_gen_set(g, "l", s.l);
+  nkr_gen_set(g, "p", s.p);
+  nkr_gen_set(g, "prb_first", s.prb_first);
+  nkr_gen_set(g, "prb_count", s.prb_count);
+  nkr_gen_set(g, "chan", s.chan);
+  nkr_gen_set(g, "cond_db", s.cond_db);
+  nkr_gen_set(g, "snr_db", s.snr_db);
+  nkr_gen_set(g, "rms_dbfs", s.rms_dbfs);
+  nkr_gen_set(g, "twin_a", s.twin_a);
+  nkr_gen_set(g, "twin_b", s.twin_b);
+  nkr_gen_new_slot(g);
+  int f = nkr_model_f_rule(nkr_gen_pilot_power(g));
+  nkr_model_apb_write(m, 0x08, 0x101);
+  nkr_model_apb_write(m, 0x10, (uint32_t)s.k);
+  nkr_model_apb_write(m, 0x14, (uint32_t)s.prb_first | ((uint32_t)s.prb_count << 16));
+  nkr_model_apb_write(m, 0x18, (uint32_t)s.p | ((uint32_t)s.l << 8) | ((uint32_t)f << 24));
+  nkr_model_apb_write(m, 0x20, s.floor);
+  nkr_model_apb_write(m, 0x28, s.mm_th);
+  nkr_model_apb_write(m, 0x3C, 0x80000000u);
+  nkr_model_apb_write(m, 0x400, 0x6u);
+  for (int sc = 0; sc < NKR_M_PILOTS; sc++) nkr_model_apb_write(m, 0x4000 + 4 * sc, nkr_gen_pilot(g, sc));
+
+  /* Pilot symbol, then the first RE of every bundle in a data symbol */
+  int lo = s.prb_first * 12, hi = (s.prb_first + s.prb_count) * 12;
+  for (int sc = lo; sc < hi; sc++) feed_re(m, g, make_tag(sc, 0, 0, 0), 1);
+  for (int sc = lo; sc < hi; sc += 12 * s.p) feed_re(m, g, make_tag(sc, 0, 0, 1), 0);
+
+  int count = 0;
+  nkr_out_re_t re;
+  while (nkr_model_ul_pop(m, &re)) {
+    if (re.flags & (1u << NKR_M_FL_NEAR_SING)) count++;
+    (*bundles)++;
+  }
+  nkr_gen_free(g);
+  nkr_model_free(m);
+  return count;
+}
+
+typedef struct {
+  scenario_t s[64];
+  int n;
+} scenario_set_t;
+
+static int set_flagged(const scenario_set_t *set, uint32_t mm_th, int *bundles)
+{
+  int flagged = 0;
+  *bundles = 0;
+  for (int i = 0; i < set->n; i++) flagged += near_sing_bundles(&set->s[i], mm_th, bundles);
+  return flagged;
+}
+
+static int mm_threshold_study(uint32_t seed_base, int p)
+{
+  static scenario_set_t twins, uc1;
+  const int ks[] = {4, 8, p == 1 ? 11 : 16};
+  static const double snrs[] = {10.0, 20.0, 30.0, 40.0};
+  static const double levels[] = {-18.0, -42.0};
+  static const double conds[] = {0.0, 10.0, 20.0, 30.0};
+  uint32_t seed = seed_base;
+
+  /* Two identical users over K, SNR, level and channel model, full carrier */
+  twins.n = 0;
+  for (int ki = 0; ki < 3; ki++) {
+    for (int si = 0; si < 4; si++) {
+      for (int li = 0; li < 2; li++) {
+        scenario_t *s = &twins.s[twins.n++];
+        scenario_default(s);
+        s->k = ks[ki];
+        s->p = p;
+        s->prb_count = p == 1 ? 136 : 273;
+        s->chan = (si + li) & 1;
+        s->snr_db = snrs[si];
+        s->rms_dbfs = levels[li];
+        s->twin_a = 1;
+        s->twin_b = ks[ki] - 1;
+        s->seed = seed++;
+      }
+    }
+  }
+
+  /* Use case 1: K = 16, Rayleigh and Kronecker, condition to 30 dB */
+  uc1.n = 0;
+  for (int chan = 0; chan < 2; chan++) {
+    for (int ci = 0; ci < 4; ci++) {
+      for (int si = 1; si < 4; si++) {
+        scenario_t *s = &uc1.s[uc1.n++];
+        scenario_default(s);
+        s->prb_count = 273;
+        s->chan = chan;
+        s->cond_db = conds[ci];
+        s->snr_db = snrs[si];
+        s->rms_dbfs = levels[(ci + si) & 1];
+        s->seed = seed++;
+      }
+    }
+  }
+
+  /* Coarse sweep, then bisection of the Q8.8 code between the last
+   * candidate that missed a twin bundle and the first that flagged all */
+  static const uint32_t coarse[] = {0x0200, 0x0300, 0x0400, 0x0600, 0x0800, 0x0C00, 0x1000,
+                                    0x1800, 0x2000, 0x3000, 0x4000, 0x6000, 0x8000, 0xC000,
+                                    0xFFFF};
+  int tb = 0, ub = 0;
+  uint32_t miss = 0, hit = 0;
+  printf("mmth  threshold  twin flagged  uc1 false flags\n");
+  for (size_t i = 0; i < sizeof(coarse) / sizeof(coarse[0]); i++) {
+    int tf = set_flagged(&twins, coarse[i], &tb);
+    int uf = set_flagged(&uc1, coarse[i], &ub);
+    printf("mmth  %9.3f  %5d / %5d  %5d / %5d\n", coarse[i] / 256.0, tf, tb, uf, ub);
+    if (tf < tb) miss = coarse[i];
+    if (tf == tb && !hit) hit = coarse[i];
+  }
+  if (!hit) {
+    printf("mmth  no candidate flags every twin bundle\n");
+    return 1;
+  }
+  uint32_t lo = miss, hi = hit;
+  while (hi - lo > 1) {
+    uint32_t mid = (lo + hi) / 2;
+    if (set_flagged(&twins, mid, &tb) == tb) hi = mid;
+    else lo = mid;
+  }
+  int tf = set_flagged(&twins, hi, &tb);
+  int uf = set_flagged(&uc1, hi, &ub);
+
+  /* Smallest code that flags every twin bundle of each K */
+  for (int ki = 0; ki < 3; ki++) {
+    scenario_set_t one;
+    one.n = 0;
+    for (int i = 0; i < twins.n; i++) {
+      if (twins.s[i].k == ks[ki]) one.s[one.n++] = twins.s[i];
+    }
+    uint32_t a = 0x0100, z = hi;
+    int nb = 0;
+    while (z - a > 1) {
+      uint32_t mid = (a + z) / 2;
+      if (set_flagged(&one, mid, &nb) == nb) z = mid;
+      else a = mid;
+    }
+    printf("mmth  K = %2d: smallest 0x%04x (%.3f sigma^2)\n", ks[ki], z, z / 256.0);
+  }
+  printf("mmth  smallest 0x%04x (%.3f sigma^2): twin %d / %d flagged, uc1 %d / %d falsely flagged\n",
+         hi, hi / 256.0, tf, tb, uf, ub);
+  return 0;
+}
+
 int main(int argc, char **argv)
 {
   if (argc > 1 && strcmp(argv[1], "dump") == 0) return dump_case(argc - 1, argv + 1);
+  if (argc > 1 && strcmp(argv[1], "mmth") == 0)
+    return mm_threshold_study(argc > 2 ? (uint32_t)atoi(argv[2]) : 500u, argc > 3 ? atoi(argv[3]) : 2);
   check_helpers();
   check_inverter();
   check_scenarios();

@@ -54,6 +54,11 @@ NKR_DPI void nkr_dpi_model_verbose(int h, int level)
   if (handle_ok(h) && models[h]) nkr_model_verbose(models[h], level);
 }
 
+NKR_DPI void nkr_dpi_model_force_timeout(int h, int on)
+{
+  if (handle_ok(h) && models[h]) nkr_model_force_timeout(models[h], on);
+}
+
 NKR_DPI void nkr_dpi_model_apb_write(int h, int addr, int data)
 {
   if (handle_ok(h) && models[h]) nkr_model_apb_write(models[h], (uint32_t)addr, (uint32_t)data);

@@ -126,6 +126,11 @@ double nkr_gen_get(const nkr_gen_t *g, const char *key)
 {
   if (strcmp(key, "pilot_power") == 0) return g->pilot_power;
   if (strcmp(key, "alpha") == 0) return g->alpha;
+
+  /* Noise variance of a sample with its lane gain at the reference,
+   * quantization included */
+  if (strcmp(key, "noise_power") == 0)
+    return g->alpha * g->alpha * pow(10.0, -KNOB(g, "snr_db") / 10.0) + 1.0 / 6.0;
   if (strcmp(key, "cond_db") == 0 && g->h) return g->cond_worst;
   int i = knob_index(key);
   return i < 0 ? 0.0 : g->knob[i];

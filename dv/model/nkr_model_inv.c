@@ -333,7 +333,7 @@ void nkr_m_inv_run(const nkr_m_inv_in_t *in, nkr_m_inv_out_t *out)
   out->body = 1;
 
   /* Noise and regularization, R as its 48-bit field */
-  int64_t resid = (int64_t)((uint64_t)in->resid << 16) >> 16;
+  int64_t resid = (int64_t)((uint64_t)in->resid << 10) >> 10;
   uint32_t code = noise_code(resid, in->dof & 0xFFFFu);
   uint32_t noise = code > in->floor ? code : in->floor;
   out->noise = noise;

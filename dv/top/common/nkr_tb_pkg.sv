@@ -150,6 +150,8 @@ package nkr_tb_pkg;
   localparam int ERR_FIFO_OVF = 17;
   localparam int ERR_NO_WEIGHTS = 19;
   localparam int ERR_COMMIT = 20;
+  localparam int ERR_CFG_LATE = 22;
+  localparam int ERR_PILOT_UNSET = 23;
 
   localparam int CNT_UL_RE_IN = 0;
   localparam int CNT_UL_RE_OUT = 1;
@@ -178,6 +180,16 @@ package nkr_tb_pkg;
   localparam int WEIGHT_DEADLINE = 983;  // 2 us
   localparam int LATENCY_LIMIT = 737;  // 1.5 us
   localparam int OUT_BUFFER = 64;
+  localparam real CLK_PERIOD = 2.0345;  // ns
+  localparam int APB_BOUND_PCLK = 10;
+  localparam int APB_BOUND_CLK = 24;
+
+  function automatic real uf16_value(bit [15:0] code, int bias);
+    int e = int'(code[15:11]);
+    real m = real'(code[10:0]) / 2048.0;
+    if (e == 0) return m * (2.0 ** (1 - bias));
+    return (1.0 + m) * (2.0 ** (e - bias));
+  endfunction
 
   function automatic bit [30:0] make_tag(int sc, int sfn, int slot, int sym);
     return {sc[11:0], sfn[9:0], slot[4:0], sym[3:0]};
@@ -197,7 +209,7 @@ package nkr_tb_pkg;
     int gain_ref = 0;
     int floor_code = 'h0400;
     int zf_th = 'h0010;
-    int mm_th = 'h0200;
+    int mm_th = 'h4000;
     int cfg_id = 0;
     int bto = 4096;
     int cto = 4096;
@@ -272,9 +284,11 @@ package nkr_tb_pkg;
   class nkr_apb_driver;
     virtual nkr_chip_if vif;
     int model;
-    int timeout_cycles = 10000;  // above che's 4,096-cycle table clear at any pclk
+    int timeout_cycles = 2000;
     int errors = 0;
     int transfers = 0;
+    int slow = 0;
+    realtime longest = 0;
 
     function new(virtual nkr_chip_if chip, int model_handle);
       vif   = chip;
@@ -289,21 +303,34 @@ package nkr_tb_pkg;
       vif.pwdata  = $urandom;
     endtask
 
-    // One APB3 transfer; ok is 0 when the transfer timed out
+    // One APB3 transfer; ok is 0 when the transfer timed out. A transfer
+    // with the core out of reset must end within 10 pclk and 24 clk cycles
+    // of its setup phase.
     task transfer(input bit write, input bit [15:0] addr, input bit [31:0] wdata,
                   output bit [31:0] rdata, output bit slverr, output bit ok);
       int waited = 0;
+      realtime setup_time;
+      realtime edge_time;
+      realtime pclk_period = 0;
+      bit core_in_reset = 0;
       @(negedge vif.pclk);
       vif.psel    = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite  = write;
       vif.paddr   = addr;
       vif.pwdata  = write ? wdata : $urandom;
+      @(posedge vif.pclk);
+      setup_time = $realtime;
+      edge_time = setup_time;
+      if (vif.rst_n !== 1'b1) core_in_reset = 1'b1;
       @(negedge vif.pclk);
       vif.penable = 1'b1;
       ok = 1'b1;
       forever begin
         @(posedge vif.pclk);
+        pclk_period = $realtime - edge_time;
+        edge_time = $realtime;
+        if (vif.rst_n !== 1'b1) core_in_reset = 1'b1;
         if (vif.pready === 1'b1) break;
         waited++;
         if (waited > timeout_cycles) begin
@@ -314,6 +341,18 @@ package nkr_tb_pkg;
       rdata  = vif.prdata;
       slverr = vif.pslverr;
       transfers++;
+      if (ok && !core_in_reset) begin
+        realtime took = $realtime - setup_time;
+        realtime bound = APB_BOUND_PCLK * pclk_period + APB_BOUND_CLK * CLK_PERIOD;
+        if (took > longest) longest = took;
+        if (took > bound + 0.01) begin
+          slow++;
+          if (slow <= 5) begin
+            $display("FAIL apb: transfer to 0x%04x took %.1f ns, bound %.1f ns", addr, took,
+                     bound);
+          end
+        end
+      end
       @(negedge vif.pclk);
       idle();
     endtask
@@ -377,8 +416,12 @@ package nkr_tb_pkg;
     int beats;
     longint stall_cycles = 0;
     longint beats_sent = 0;
+    longint last_accept = 0;  // cycle of the last beat taken
     bit aborted = 0;
     bit reset_window = 0;  // tready may be low until the core leaves reset
+    bit holding = 0;  // a beat is offered and not yet taken
+    longint drive_cycle = -1;  // cycle in which the last beat was put on the bus
+    longint next_free = 0;  // first cycle the next RE may start in
 
     function new(virtual nkr_chip_if chip, int gen_handle, int beat_count);
       vif   = chip;
@@ -396,9 +439,13 @@ package nkr_tb_pkg;
 
     // One beat, held until accepted; counts the cycles the input stalled.
     // A core reset abandons the beat and the rest of its RE.
-    task beat(input bit [511:0] data, input bit [95:0] user, input bit last);
+    task beat(input bit [511:0] data, input bit [95:0] user, input bit last,
+              input longint earliest = 0);
       if (aborted) return;
       @(negedge vif.clk);
+      while (vif.cycle < earliest) @(negedge vif.clk);
+      drive_cycle = vif.cycle;
+      holding = 1'b1;
       vif.ul_in_tvalid = 1'b1;
       vif.ul_in_tdata  = data;
       vif.ul_in_tuser  = user;
@@ -412,16 +459,30 @@ package nkr_tb_pkg;
         if (vif.ul_in_tready === 1'b1) break;
         if (vif.rst_n === 1'b1 && !reset_window) stall_cycles++;
       end
+      holding = 1'b0;
       if (aborted) begin
         @(negedge vif.clk);
         idle();
         return;
       end
       beats_sent++;
+      last_accept = vif.cycle;
     endtask
 
-    // One RE of the generator in RE_CYCLES cycles. A short RE ends early, a
-    // long one repeats its last beat.
+    // Drops tvalid at every falling edge that puts no new beat on the bus,
+    // so back-to-back REs keep it high and any gap idles the bus
+    task idler();
+      forever begin
+        @(negedge vif.clk);
+        #0.01;
+        if (!holding && drive_cycle != vif.cycle) idle();
+      end
+    endtask
+
+    // One RE of the generator, starting at least RE_CYCLES cycles after the
+    // previous one, so at 64 antennas the next RE's first beat follows the
+    // last beat at once. A short RE ends early, a long one repeats its last
+    // beat.
     task send_re(input bit [30:0] tag, input bit pilot, input re_shape_e shape = RE_NORMAL);
       bit [95:0] user;
       bit [511:0] data;
@@ -437,14 +498,13 @@ package nkr_tb_pkg;
         // the next beat instead, so it is sent long.
         count = 2;
       end
-      start = vif.cycle;
+      start = -1;
       for (int b = 0; b < count && !aborted; b++) begin
         nkr_dpi_gen_beat(gen, (b < n) ? b : n - 1, data);
-        beat(data, user, b == count - 1);
+        beat(data, user, b == count - 1, (b == 0) ? next_free : 0);
+        if (b == 0) start = drive_cycle;
       end
-      @(negedge vif.clk);
-      idle();
-      while (vif.cycle - start < longint'(RE_CYCLES)) @(negedge vif.clk);
+      next_free = start + longint'(RE_CYCLES);
     endtask
   endclass
 
@@ -466,9 +526,9 @@ package nkr_tb_pkg;
     int drop_runs = 0;
     longint kept_mark = 0;
     longint kept_before_first_drop = -1;
-    bit accept_invalid = 0;  // weight-ready probe: timed-out bundles allowed
-    longint invalid_seen = 0;
     bit [15:0] flags_seen = '0;  // OR of output flags since the last clear
+    real noise_sum = 0.0;  // reported noise of detected REs since the last clear
+    longint noise_count = 0;
 
     function new(int model_handle, string test_name);
       model = model_handle;
@@ -564,12 +624,6 @@ package nkr_tb_pkg;
 
       flags_seen |= u[51:36];
       matched = same(d, u, last, ed, eu, elast, mask);
-      if (!matched && accept_invalid && u[36+FL_INVALID] && d == '0 && u[35:32] == 4'd0 &&
-          u[30:0] == eu[30:0]) begin
-        invalid_seen++;
-        checked++;
-        return;
-      end
       checked++;
       if (!matched) begin
         string why = nkr_dpi_model_diagnose(model, d, u);
@@ -592,6 +646,10 @@ package nkr_tb_pkg;
         end
       end
       nkr_dpi_model_measure(model, d, u);
+      if (zeroed == 0) begin
+        noise_sum += uf16_value(u[67:52], 0);
+        noise_count++;
+      end
       if (cycle - entered > latency_max) latency_max = cycle - entered;
       latency_sum += cycle - entered;
     endfunction
@@ -724,7 +782,10 @@ package nkr_tb_pkg;
     int symbol_period = SYMBOL_PERIOD;
     int pos_sfn = 0;  // next slot to run
     int pos_slot = 0;
-    longint weight_ready_bound = -1;
+    bit watch_weights = 0;  // time every bundle of every pilot symbol
+    longint weight_ready_max = -1;
+    longint weight_poll_max = 0;
+    longint weight_bundles = 0;
     real worst_err_db = -999.0;
     real worst_sinr_err = 0.0;
     int expect_err_clear_mask = 0;
@@ -794,6 +855,7 @@ package nkr_tb_pkg;
         watchdog();
         imon.run();
         omon.run();
+        drv.idler();
       join_none
       repeat ($urandom_range(8, 3)) @(posedge vif.pclk);
       repeat ($urandom_range(12, 4)) @(posedge vif.clk);
@@ -891,8 +953,88 @@ package nkr_tb_pkg;
       longint t0 = vif.cycle;
       bit pilot = class_of(at_slot, sym) == CLASS_PILOT;
       int len = period < 0 ? symbol_period : period;
-      for (int s = sc_lo; s < sc_hi; s++) drv.send_re(make_tag(s, at_sfn, at_slot, sym), pilot);
+      if (pilot && watch_weights) begin
+        timed_pilot(at_sfn, at_slot, sym, sc_lo, sc_hi, len);
+      end else begin
+        for (int s = sc_lo; s < sc_hi; s++) drv.send_re(make_tag(s, at_sfn, at_slot, sym), pilot);
+      end
       while (vif.cycle - t0 < longint'(len)) @(negedge vif.clk);
+    endtask
+
+    function int bundle_count();
+      int n = sc.prb_count / sc.p;
+      return n < 1 ? 1 : n;
+    endfunction
+
+    function int bundle_of(int subcarrier);
+      int b = (subcarrier / 12 - sc.prb_first) / sc.p;
+      return b < bundle_count() ? b : bundle_count() - 1;
+    endfunction
+
+    // Weight-ready time of every bundle of a pilot symbol, from the cycle
+    // the last beat of the bundle's last pilot RE is taken to the end of the
+    // first APB read of BUNDLE_OK that counts the bundle. Bundles become
+    // valid in bundle order, so the count names them. The figure is an upper
+    // bound, high by at most the poll interval.
+    task timed_pilot(int at_sfn, int at_slot, int sym, int sc_lo, int sc_hi, int len);
+      longint t0 = vif.cycle;
+      int bundles = bundle_count();
+      longint pilot_end[] = new[bundles];
+      longint next_re[] = new[bundles];
+      longint seen_at[] = new[bundles];
+      longint poll_max = 0;
+      int poll_limit = len - 200;
+      for (int b = 0; b < bundles; b++) begin
+        pilot_end[b] = -1;
+        seen_at[b] = -1;
+      end
+      fork
+        for (int s = sc_lo; s < sc_hi; s++) begin
+          drv.send_re(make_tag(s, at_sfn, at_slot, sym), 1'b1);
+          pilot_end[bundle_of(s)] = drv.last_accept;
+        end
+        begin
+          bit [31:0] v;
+          longint base;
+          int counted = 0;
+          longint read_start = vif.cycle;
+          longint previous_start = read_start;
+          apb.rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_OK), v);
+          base = longint'(v);
+          while (counted < bundles && vif.cycle - t0 < longint'(poll_limit)) begin
+            read_start = vif.cycle;
+            apb.rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_OK), v);
+            while (longint'(counted) < longint'(v) - base && counted < bundles) begin
+              seen_at[counted] = vif.cycle;
+              counted++;
+              if (vif.cycle - previous_start > poll_max) poll_max = vif.cycle - previous_start;
+            end
+            previous_start = read_start;
+          end
+        end
+      join
+      for (int b = 0; b < bundles; b++) begin
+        int offset = ((sc.prb_first + b * sc.p) * 12 - sc_lo) * RE_CYCLES;
+        longint ready;
+        next_re[b] = t0 + longint'(len) + longint'(offset);
+        if (seen_at[b] < 0) begin
+          fail($sformatf("sfn %0d slot %0d symbol %0d: bundle %0d not counted valid", at_sfn,
+                         at_slot, sym, b));
+          continue;
+        end
+        ready = seen_at[b] - pilot_end[b];
+        weight_bundles++;
+        if (ready > weight_ready_max) weight_ready_max = ready;
+        if ($test$plusargs("verbose")) note($sformatf("bundle %0d weight ready %0d", b, ready));
+        if (sc.p >= 2 && ready > longint'(WEIGHT_DEADLINE)) begin
+          fail($sformatf("bundle %0d weights ready %0d cycles after its last pilot RE, above 2 us",
+                         b, ready));
+        end
+        if (seen_at[b] >= next_re[b]) begin
+          fail($sformatf("bundle %0d weights ready after the next symbol's first RE of it", b));
+        end
+      end
+      if (poll_max > weight_poll_max) weight_poll_max = poll_max;
     endtask
 
     // Symbols of a slot over the active range of the scenario
@@ -921,46 +1063,6 @@ package nkr_tb_pkg;
       set_schedule(pos_slot, classes);
       run_slot(pos_sfn, pos_slot, first_sym, last_sym);
       advance_slot();
-    endtask
-
-    // Weight-ready time by the bundle timeout, which the interface defines
-    // from a bundle's last pilot RE. Probe slots carry a pilot and one data
-    // symbol with CFG_BTO set by bisection; a bundle that was not valid in
-    // time yields zeroed REs flagged INVALID. Returns the smallest timeout
-    // with no such RE, or -1 when even a timeout of 1 gave none.
-    task measure_weight_ready(input int resolution, output longint ready_max);
-      int classes[14] = '{CLASS_PILOT, CLASS_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
-      int lo = 1;
-      int hi = WEIGHT_DEADLINE;
-      int keep_bto = sc.bto;
-      longint seen;
-      sb.accept_invalid = 1'b1;
-
-      // A timeout of one cycle must invalidate every bundle, or the probe
-      // cannot see the weight-ready time
-      sc.bto = lo;
-      seen = sb.invalid_seen;
-      run_next_slot(classes, 0, 1);
-      drain();
-      if (sb.invalid_seen == seen) begin
-        note("weight-ready probe: CFG_BTO = 1 invalidated no bundle");
-        ready_max = -1;
-      end else begin
-        while (hi - lo > resolution) begin
-          int mid = (lo + hi) / 2;
-          sc.bto = mid;
-          seen   = sb.invalid_seen;
-          run_next_slot(classes, 0, 1);
-          drain();
-          note($sformatf(
-               "weight-ready probe: CFG_BTO %0d, %0d REs timed out", mid, sb.invalid_seen - seen));
-          if (sb.invalid_seen == seen) hi = mid;
-          else lo = mid;
-        end
-        ready_max = longint'(hi);
-      end
-      sb.accept_invalid = 1'b0;
-      sc.bto = keep_bto;
     endtask
 
     // Waits until every expected output has come out
@@ -1030,6 +1132,8 @@ package nkr_tb_pkg;
     function void clear_phase();
       nkr_dpi_model_metrics_clear(model);
       sb.flags_seen = '0;
+      sb.noise_sum = 0.0;
+      sb.noise_count = 0;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1059,10 +1163,12 @@ package nkr_tb_pkg;
           name, err_db, sinr_err, longint'(measured), drv.stall_cycles);
       $display("FIGURES %s: %0d bundles, Hermitian bound ratio %.3f, residual bound ratio %.3f",
                name, longint'(bundles), herm, resid);
-      if (weight_ready_bound >= 0) begin
+      $display("FIGURES %s: %0d APB transfers, longest %.1f ns out of reset", name, apb.transfers,
+               apb.longest);
+      if (weight_ready_max >= 0) begin
         $display(
-            "FIGURES %s: weight ready within %0d cycles (%.0f ns) of the bundle timeout's start",
-            name, weight_ready_bound, weight_ready_bound * 2.0345);
+            "FIGURES %s: weight ready within %0d cycles (%.0f ns) of the last pilot RE, %0d bundles, poll interval up to %0d cycles",
+            name, weight_ready_max, weight_ready_max * 2.0345, weight_bundles, weight_poll_max);
       end
       if (nkr_dpi_model_figure(model, "bound_fail") > 0.0) begin
         fail(
@@ -1075,6 +1181,7 @@ package nkr_tb_pkg;
       if (omon.unstable != 0)
         fail($sformatf("ul_out changed while stalled %0d times", omon.unstable));
       if (apb.errors != 0) fail($sformatf("%0d APB errors", apb.errors));
+      if (apb.slow != 0) fail($sformatf("%0d APB transfers beyond the transfer time bound", apb.slow));
       if (check_targets) begin
         if (sb.latency_max > longint'(LATENCY_LIMIT)) begin
           fail($sformatf("RE latency %0d cycles above 1.5 us", sb.latency_max));

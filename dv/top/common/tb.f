@@ -1,3 +1,6 @@
++incdir+rtl/include
++incdir+dv/top/common
++incdir+dv/top/tests
 dv/top/common/nkr_tb_if.sv
 dv/top/common/nkr_tb_pkg.sv
 dv/top/common/nkr_tb_serdes.sv
@@ -7,3 +10,4 @@ dv/model/nkr_model.c
 dv/model/nkr_model_inv.c
 dv/model/nkr_model_ref.c
 dv/model/nkr_model_gen.c
+dv/top/tb_top.sv

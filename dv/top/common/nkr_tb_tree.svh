@@ -1,0 +1,512 @@
+// ============================================================================
+// nkr_tb_tree.svh  Tree runs over every chip of the harness
+// ============================================================================
+
+`ifndef NKR_TB_TREE_SVH
+`define NKR_TB_TREE_SVH
+
+localparam int TREE_LATENCY_LIMIT = 1229;  // 2.5 us
+localparam int TREE_LINK_LIMIT    = 1400;
+localparam int TREE_MAX_BUNDLES   = 280;
+localparam int TREE_MODEL_MAX_ANT = 128;
+
+// ERR bits a clean tree run leaves clear on every chip
+localparam int TREE_CLEAR_MASK = (1 << ERR_FRAMING) | (1 << ERR_CFG_ILLEGAL) | (1 << ERR_NO_SLOT) |
+    (1 << ERR_BUNDLE_TO) | (1 << 6) | (1 << 7) | (1 << 8) | (1 << ERR_GEN_MISM) | (1 << 13) |
+    (1 << 14) | (1 << 15) | (1 << ERR_UL_OVF) | (1 << ERR_FIFO_OVF) | (1 << ERR_NO_WEIGHTS) |
+    (1 << 21) | (1 << ERR_CFG_LATE) | (1 << ERR_PILOT_UNSET);
+
+localparam int TREE_ERR_LINK_CRC = 13;
+localparam int TREE_ERR_REPLAY   = 14;
+localparam int TREE_CNT_CRC      = 9;
+localparam int TREE_CNT_REPLAY   = 10;
+
+// ============================================================================
+// State of the tree run
+// ============================================================================
+nkr_apb_driver tree_apb            [CHIPS];
+int            tree_block          [CHIPS];
+int            tree_per            = 1;
+int            tree_re_cycles      = RE_CYCLES;
+int            tree_drop_chip      = -1;
+bit            tree_child_counts   = 1'b1;
+bit            tree_model_err      = 1'b1;
+longint        tree_stalls         = 0;
+longint        tree_last_beat      = 0;
+longint        tree_link_cycles    = -1;
+longint        tree_weight_max     = -1;
+longint        tree_weight_bundles = 0;
+longint        tree_poll_max       = 0;
+longint        tree_other_out      [CHIPS];
+bit [63:0]     tree_digest;
+longint        tree_digest_res;
+bit            tree_counting       = 1'b0;
+int unsigned   tree_error_every    = 0;
+event          tree_error_change;
+
+// Bundle polling
+bit            tree_poll_on        = 1'b0;
+int            tree_pollers        = 0;
+longint        tree_poll_base      [CHIPS];
+int            tree_poll_count     [CHIPS];
+longint        tree_seen           [CHIPS][TREE_MAX_BUNDLES];
+
+// ============================================================================
+// Monitors
+// ============================================================================
+// Output digest of the root, comparable between builds and tests that run
+// the same scenario and seed
+always @(posedge u_harness.clk) begin
+  bit [63:0] h;
+  if (tree_counting && u_harness.chip[0].rst_n === 1'b1 &&
+      u_harness.chip[0].ul_out_tvalid === 1'b1 && u_harness.chip[0].ul_out_tready === 1'b1) begin
+    h = tree_digest;
+    for (int w = 0; w < 16; w++)
+      h = (h ^ 64'(u_harness.chip[0].ul_out_tdata[32*w+:32])) * 64'h0000_0100_0000_01B3;
+    for (int w = 0; w < 10; w++)
+      h = (h ^ 64'(u_harness.chip[0].ul_out_tuser[32*w+:32])) * 64'h0000_0100_0000_01B3;
+    h = (h ^ 64'({u_harness.chip[0].ul_out_tlast, u_harness.chip[0].ul_out_tuser[323:320]})) *
+        64'h0000_0100_0000_01B3;
+    tree_digest <= h;
+    tree_digest_res <= tree_digest_res + 1;
+  end
+end
+
+// Only the root may offer uplink output
+always @(posedge u_harness.clk) begin
+  for (int c = 1; c < CHIPS; c++) begin
+    if (tree_counting && u_harness.vchip[c].ul_out_tvalid === 1'b1)
+      tree_other_out[c] <= tree_other_out[c] + 1;
+  end
+end
+
+// Bit-error knob of every SerDes line
+for (genvar c = 1; c < CHIPS; c++) begin : g_tree_errors
+  initial begin
+    forever begin
+      @(tree_error_change);
+      u_harness.g_link[c].g_child.u_up.error_every   = tree_error_every;
+      u_harness.g_link[c].g_child.u_down.error_every = tree_error_every;
+    end
+  end
+end
+
+// ============================================================================
+// Start
+// ============================================================================
+function automatic int tree_role(int c);
+  if (CHIPS == 1) return 'h301;
+  if (CHIPS == 2) return (c == 0) ? 'h305 : 'h302;
+  return (c == 0) ? 'h30D : (c == 1) ? 'h306 : 'h302;
+endfunction
+
+task automatic tree_idle();
+  for (int c = 0; c < CHIPS; c++) begin
+    u_harness.vchip[c].ul_in_tvalid = 1'b0;
+    u_harness.vchip[c].ul_in_tlast  = 1'($urandom);
+    for (int w = 0; w < 16; w++) u_harness.vchip[c].ul_in_tdata[32*w+:32] = $urandom;
+    for (int w = 0; w < 3; w++) u_harness.vchip[c].ul_in_tuser[32*w+:32] = $urandom;
+  end
+endtask
+
+task automatic tree_reset_all(bit value);
+  for (int c = 0; c < CHIPS; c++) u_harness.vchip[c].rst_n = value;
+endtask
+
+task automatic tree_preset_all(bit value);
+  for (int c = 0; c < CHIPS; c++) u_harness.vchip[c].presetn = value;
+endtask
+
+// One environment and model of all the tree's antennas on the root, and an
+// APB driver with a model of its own on every other chip
+task automatic tree_start(string name, longint max_cycles);
+  int waited = 0;
+  bit ready;
+
+  if (CHIPS * NKR_ANTENNAS > TREE_MODEL_MAX_ANT) begin
+    $display("FAIL %s: the model holds at most %0d antennas, the tree has %0d", name,
+             TREE_MODEL_MAX_ANT, CHIPS * NKR_ANTENNAS);
+    $finish;
+  end
+  env = new(name, u_harness.vchip[0], CHIPS * NKR_ANTENNAS, NKR_LAYERS, NKR_PRBS);
+  env.max_cycles = max_cycles;
+  if ($value$plusargs("re_cycles=%d", tree_re_cycles))
+    env.note($sformatf("one RE every %0d cycles", tree_re_cycles));
+  tree_apb[0] = env.apb;
+  for (int c = 1; c < CHIPS; c++)
+    tree_apb[c] = new(u_harness.vchip[c], nkr_dpi_model_new(NKR_ANTENNAS, NKR_LAYERS, NKR_PRBS));
+  for (int c = 0; c < CHIPS; c++) begin
+    tree_block[c] = c;
+    tree_apb[c].idle();
+    u_harness.vchip[c].ul_out_tready = 1'b1;
+    u_harness.vchip[c].dl_in_tvalid  = 1'b0;
+    u_harness.vchip[c].dl_in_tdata   = '0;
+    u_harness.vchip[c].dl_in_tuser   = '0;
+    u_harness.vchip[c].dl_in_tlast   = 1'b0;
+    u_harness.vchip[c].dl_out_tready = 1'b1;
+  end
+  tree_idle();
+
+  // Power-up of every chip together
+  fork
+    repeat (4) @(posedge u_harness.clk);
+    repeat (4) @(posedge u_harness.pclk);
+  join
+  @(negedge u_harness.clk);
+  tree_reset_all(1'b0);
+  tree_preset_all(1'b0);
+  fork
+    env.watchdog();
+    env.omon.run();
+  join_none
+  repeat ($urandom_range(8, 3)) @(posedge u_harness.pclk);
+  repeat ($urandom_range(12, 4)) @(posedge u_harness.clk);
+  @(negedge u_harness.clk);
+  tree_reset_all(1'b1);
+  @(negedge u_harness.pclk);
+  tree_preset_all(1'b1);
+  do begin
+    @(posedge u_harness.clk);
+    waited++;
+    ready = 1'b1;
+    for (int c = 0; c < CHIPS; c++) if (u_harness.vchip[c].ul_in_tready !== 1'b1) ready = 1'b0;
+  end while (!ready && waited < 1000);
+  if (!ready) env.fail("ul_in_tready not high on every chip 1000 cycles after the core reset");
+  tree_counting = 1'b1;
+endtask
+
+// ROLE on every chip, then STATUS polled until every enabled port is up
+task automatic tree_link_up();
+  bit [31:0] status[CHIPS];
+  longint t0, round_start;
+  bit up;
+
+  t0 = u_harness.vchip[0].cycle;
+  for (int c = 0; c < CHIPS; c++) tree_apb[c].wr(REG_ROLE, tree_role(c));
+  do begin
+    round_start = u_harness.vchip[0].cycle;
+    up = 1'b1;
+    for (int c = 0; c < CHIPS; c++) begin
+      tree_apb[c].rd(REG_STATUS, status[c]);
+      if ((status[c] & 7) != ((tree_role(c) >> 1) & 7)) up = 1'b0;
+    end
+  end while (!up && u_harness.vchip[0].cycle - t0 < 10000);
+  tree_link_cycles = u_harness.vchip[0].cycle - t0;
+  for (int c = 0; c < CHIPS; c++)
+    env.note($sformatf("chip %0d ROLE %03x STATUS %03x", c, tree_role(c), status[c]));
+  if (!up) begin
+    env.fail("tree links not up within 10000 cycles of the first ROLE write");
+  end else if (round_start - t0 > longint'(TREE_LINK_LIMIT)) begin
+    env.fail($sformatf("tree links up only %0d cycles after the first ROLE write, limit %0d",
+                       round_start - t0, TREE_LINK_LIMIT));
+  end
+endtask
+
+// ============================================================================
+// Configuration on every chip
+// ============================================================================
+task automatic tree_wr(input bit [15:0] addr, input bit [31:0] data);
+  for (int c = 0; c < CHIPS; c++) tree_apb[c].wr(addr, data);
+endtask
+
+task automatic tree_configure(int at_sfn, int at_slot);
+  env.sc.apply_gen(env.gen);
+  nkr_dpi_gen_new_slot(env.gen);
+  env.f_used = env.sc.f != 0 ? env.sc.f : nkr_dpi_f_rule(nkr_dpi_gen_get(env.gen, "pilot_power"));
+  for (int l = 0; l < 16; l++) nkr_dpi_model_exclude(env.model, l, 0);
+  tree_wr(REG_CFG_LAYERS, env.sc.k);
+  tree_wr(REG_CFG_PRB, env.sc.prb_first | (env.sc.prb_count << 16));
+  tree_wr(REG_CFG_BUNDLE, env.bundle_reg(env.f_used));
+  tree_wr(REG_CFG_GAIN, env.sc.gain_ref);
+  tree_wr(REG_CFG_FLOOR, env.sc.floor_code);
+  tree_wr(REG_CFG_ZF_TH, env.sc.zf_th);
+  tree_wr(REG_CFG_MM_TH, env.sc.mm_th);
+  tree_wr(REG_CFG_ID, env.sc.cfg_id);
+  tree_wr(REG_CFG_BTO, env.sc.bto);
+  tree_wr(REG_CFG_CTO, env.sc.cto);
+  tree_wr(REG_CFG_MTO, env.sc.mto);
+  tree_wr(REG_COMMIT, 32'h8000_0000 | (at_slot << 10) | at_sfn);
+  env.note($sformatf("sfn %0d slot %0d: %s, F %0d", at_sfn, at_slot, env.sc.describe(),
+                     env.f_used));
+endtask
+
+task automatic tree_schedule(int at_slot, int classes[14]);
+  int v = 0;
+  for (int y = 0; y < 14; y++) v |= (classes[y] & 3) << (2 * y);
+  tree_wr(REG_SCHED_BASE + 16'(4 * at_slot), v);
+  env.sched_copy[at_slot] = v;
+endtask
+
+task automatic tree_pilots(int sc_lo, int sc_hi);
+  for (int s = sc_lo; s < sc_hi; s++)
+    tree_wr(REG_PILOT_BASE + 16'(4 * s), nkr_dpi_gen_pilot(env.gen, s));
+endtask
+
+// ============================================================================
+// Traffic
+// ============================================================================
+// Every chip takes its own block of beats of the RE in the same cycles. The
+// model takes the whole RE in array order, whatever the blocks.
+task automatic tree_send_re(input bit [30:0] tag, input bit pilot);
+  bit [511:0] data[16];
+  bit [95:0] user;
+  int n, queued, period, cycles;
+  int next[CHIPS];
+  bit busy;
+  longint last_beat = 0;
+
+  n = nkr_dpi_gen_re(env.gen, int'(tag), int'(pilot), user);
+  tree_per = n / CHIPS;
+  period = (tree_per > tree_re_cycles) ? tree_per : tree_re_cycles;
+  for (int b = 0; b < n; b++) nkr_dpi_gen_beat(env.gen, b, data[b]);
+  queued = nkr_dpi_model_ul_pending(env.model);
+  for (int b = 0; b < n; b++)
+    nkr_dpi_model_ul_beat(env.model, data[b], user, int'(b == n - 1));
+
+  for (int c = 0; c < CHIPS; c++) next[c] = (pilot && c == tree_drop_chip) ? tree_per : 0;
+  cycles = 0;
+  do begin
+    @(negedge u_harness.clk);
+    for (int c = 0; c < CHIPS; c++) begin
+      u_harness.vchip[c].ul_in_tvalid = (next[c] < tree_per);
+      if (next[c] < tree_per) begin
+        u_harness.vchip[c].ul_in_tdata = data[tree_block[c]*tree_per+next[c]];
+        u_harness.vchip[c].ul_in_tuser = user;
+        u_harness.vchip[c].ul_in_tlast = (next[c] == tree_per - 1);
+      end
+    end
+    @(posedge u_harness.clk);
+    cycles++;
+    busy = 1'b0;
+    for (int c = 0; c < CHIPS; c++) begin
+      if (next[c] < tree_per) begin
+        if (u_harness.vchip[c].ul_in_tready === 1'b1) begin
+          next[c]++;
+          if (next[c] == tree_per) last_beat = u_harness.vchip[0].cycle;
+        end else begin
+          tree_stalls++;
+        end
+      end
+      if (next[c] < tree_per) busy = 1'b1;
+    end
+  end while (busy);
+
+  tree_last_beat = last_beat;
+  if (nkr_dpi_model_ul_pending(env.model) > queued) env.sb.input_re(last_beat);
+
+  // Idle only in a gap, so that REs of one beat a chip keep the line rate
+  if (cycles < period) begin
+    @(negedge u_harness.clk);
+    tree_idle();
+    repeat (period - cycles - 1) @(negedge u_harness.clk);
+  end
+endtask
+
+// BUNDLE_OK of one chip read back to back while a pilot symbol runs
+task automatic tree_poll(int c);
+  bit [31:0] v;
+  longint read_start, previous;
+  tree_pollers++;
+  previous = u_harness.vchip[0].cycle;
+  while (tree_poll_on) begin
+    read_start = u_harness.vchip[0].cycle;
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_OK), v);
+    while (longint'(tree_poll_count[c]) < longint'(v) - tree_poll_base[c] &&
+           tree_poll_count[c] < TREE_MAX_BUNDLES) begin
+      tree_seen[c][tree_poll_count[c]] = u_harness.vchip[0].cycle;
+      tree_poll_count[c]++;
+      if (u_harness.vchip[0].cycle - previous > tree_poll_max)
+        tree_poll_max = u_harness.vchip[0].cycle - previous;
+    end
+    previous = read_start;
+  end
+  tree_pollers--;
+endtask
+
+// Weight-ready time of every bundle of a pilot symbol, from the last beat of
+// the bundle's last pilot RE on any chip to the BUNDLE_OK read that counts it
+// on the last chip. Like the single-chip figure it is high by at most the
+// poll interval.
+task automatic tree_timed_pilot(int at_sfn, int at_slot, int sym, int sc_lo, int sc_hi, int len);
+  longint t0 = u_harness.vchip[0].cycle;
+  int bundles = env.bundle_count();
+  longint pilot_end[] = new[bundles];
+  bit [31:0] v;
+  bit done;
+
+  for (int c = 0; c < CHIPS; c++) begin
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_OK), v);
+    tree_poll_base[c] = longint'(v);
+    tree_poll_count[c] = 0;
+  end
+  tree_poll_on = 1'b1;
+  for (int c = 0; c < CHIPS; c++) begin
+    automatic int chip = c;
+    fork
+      tree_poll(chip);
+    join_none
+  end
+
+  for (int s = sc_lo; s < sc_hi; s++) begin
+    tree_send_re(make_tag(s, at_sfn, at_slot, sym), 1'b1);
+    pilot_end[env.bundle_of(s)] = tree_last_beat;
+  end
+  @(negedge u_harness.clk);
+  tree_idle();
+
+  do begin
+    @(posedge u_harness.clk);
+    done = 1'b1;
+    for (int c = 0; c < CHIPS; c++) if (tree_poll_count[c] < bundles) done = 1'b0;
+  end while (!done && u_harness.vchip[0].cycle - t0 < longint'(len) - 200);
+  tree_poll_on = 1'b0;
+  while (tree_pollers > 0) @(posedge u_harness.clk);
+
+  for (int b = 0; b < bundles; b++) begin
+    longint ready = -1;
+    for (int c = 0; c < CHIPS; c++) begin
+      if (tree_poll_count[c] <= b) begin
+        env.fail($sformatf("sfn %0d slot %0d symbol %0d: bundle %0d not counted valid on chip %0d",
+                           at_sfn, at_slot, sym, b, c));
+      end else if (tree_seen[c][b] - pilot_end[b] > ready) begin
+        ready = tree_seen[c][b] - pilot_end[b];
+      end
+    end
+    if (ready < 0) continue;
+    tree_weight_bundles++;
+    if (ready > tree_weight_max) tree_weight_max = ready;
+    if ($test$plusargs("verbose")) env.note($sformatf("bundle %0d weight ready %0d", b, ready));
+  end
+endtask
+
+task automatic tree_run_symbol(int at_sfn, int at_slot, int sym, int sc_lo, int sc_hi);
+  longint t0 = u_harness.vchip[0].cycle;
+  bit pilot = env.class_of(at_slot, sym) == CLASS_PILOT;
+  if (pilot && tree_drop_chip < 0) begin
+    tree_timed_pilot(at_sfn, at_slot, sym, sc_lo, sc_hi, env.symbol_period);
+  end else begin
+    for (int s = sc_lo; s < sc_hi; s++) tree_send_re(make_tag(s, at_sfn, at_slot, sym), pilot);
+  end
+  @(negedge u_harness.clk);
+  tree_idle();
+  while (u_harness.vchip[0].cycle - t0 < longint'(env.symbol_period)) @(negedge u_harness.clk);
+endtask
+
+// The next slot: configuration armed for it on every chip, its schedule and
+// the symbols first_sym to last_sym over the scenario's range
+task automatic tree_run_next_slot(int classes[14], int first_sym, int last_sym);
+  int lo = env.sc.prb_first * 12;
+  int hi = (env.sc.prb_first + env.sc.prb_count) * 12;
+  tree_configure(env.pos_sfn, env.pos_slot);
+  tree_schedule(env.pos_slot, classes);
+  for (int y = first_sym; y <= last_sym; y++) begin
+    if (env.class_of(env.pos_slot, y) == CLASS_DATA || env.class_of(env.pos_slot, y) == CLASS_PILOT)
+      tree_run_symbol(env.pos_sfn, env.pos_slot, y, lo, hi);
+  end
+  env.advance_slot();
+endtask
+
+// ============================================================================
+// Scenario shared by the pair, order and replay tests
+// ============================================================================
+// Two slots of use case 1 form over a short range (pilot on symbol 2, data
+// on 3 to 5), first MMSE on a Rayleigh channel and then ZF on a correlated
+// one at 30 dB condition number
+task automatic tree_short_slots(int prb_count);
+  int classes[14] = '{0, 0, CLASS_PILOT, CLASS_DATA, CLASS_DATA, CLASS_DATA, 0, 0, 0, 0, 0, 0,
+                      0, 0};
+  env.sc.k         = NKR_LAYERS;
+  env.sc.l         = 4;
+  env.sc.p         = 2;
+  env.sc.prb_first = 40;
+  env.sc.prb_count = prb_count;
+  env.sc.bto       = 4096;
+  tree_pilots(env.sc.prb_first * 12, (env.sc.prb_first + prb_count) * 12);
+
+  for (int i = 0; i < 2; i++) begin
+    env.sc.chan     = i;
+    env.sc.zf       = i;
+    env.sc.cond_db  = (i == 0) ? 0.0 : 30.0;
+    env.sc.snr_db   = (i == 0) ? 20.0 : 30.0;
+    env.sc.rms_dbfs = (i == 0) ? -18.0 : -24.0;
+    env.clear_phase();
+    tree_run_next_slot(classes, 2, 5);
+    env.drain();
+    env.check_accuracy($sformatf("slot %0d", i));
+  end
+endtask
+
+// ============================================================================
+// Checks and verdict
+// ============================================================================
+// Counters and ERR of every chip. Every chip takes every RE and validates
+// every bundle, so the model's input and bundle counts hold on each.
+task automatic tree_check_chips(int allowed);
+  bit [31:0] v, err, crc, replay, status;
+  longint crc_sum = 0, replay_sum = 0;
+  longint expected_in = longint'(nkr_dpi_model_figure(env.model, "cnt0"));
+  longint expected_ok = longint'(nkr_dpi_model_figure(env.model, "cnt3"));
+  longint expected_bad = longint'(nkr_dpi_model_figure(env.model, "cnt4"));
+
+  env.check_stream_counters();
+  if (tree_model_err) env.check_err(TREE_CLEAR_MASK & ~allowed);
+  for (int c = 0; c < CHIPS; c++) begin
+    tree_apb[c].rd(REG_ERR, err);
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * TREE_CNT_CRC), crc);
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * TREE_CNT_REPLAY), replay);
+    tree_apb[c].rd(REG_STATUS, status);
+    crc_sum += longint'(crc);
+    replay_sum += longint'(replay);
+    env.note($sformatf("chip %0d ERR %06x CRC %0d REPLAY %0d STATUS %03x", c, err, crc, replay,
+                       status));
+    if ((status & 7) != ((tree_role(c) >> 1) & 7))
+      env.fail($sformatf("chip %0d STATUS %03x: a tree port is down at the end", c, status));
+    if ((err & TREE_CLEAR_MASK & ~allowed) != 0)
+      env.fail($sformatf("chip %0d ERR 0x%06x has unexpected bits 0x%06x", c, err,
+                         err & TREE_CLEAR_MASK & ~allowed));
+    if (c == 0) continue;
+    if (tree_other_out[c] != 0)
+      env.fail($sformatf("chip %0d offered uplink output in %0d cycles", c, tree_other_out[c]));
+    if (tree_apb[c].errors != 0) env.fail($sformatf("chip %0d: %0d APB errors", c, tree_apb[c].errors));
+    if (tree_apb[c].slow != 0)
+      env.fail($sformatf("chip %0d: %0d APB transfers beyond the bound", c, tree_apb[c].slow));
+    if (!tree_child_counts) continue;
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * CNT_UL_RE_IN), v);
+    if (longint'(v) != expected_in)
+      env.fail($sformatf("chip %0d UL_RE_IN %0d, expected %0d", c, v, expected_in));
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_OK), v);
+    if (longint'(v) != expected_ok)
+      env.fail($sformatf("chip %0d BUNDLE_OK %0d, expected %0d", c, v, expected_ok));
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_BAD), v);
+    if (longint'(v) != expected_bad)
+      env.fail($sformatf("chip %0d BUNDLE_BAD %0d, expected %0d", c, v, expected_bad));
+  end
+  $display("FIGURES %s: link CRC errors %0d, replays %0d, over all chips", env.name, crc_sum,
+           replay_sum);
+  if ((allowed & (1 << TREE_ERR_LINK_CRC)) != 0 && (crc_sum == 0 || replay_sum == 0))
+    env.fail("bit errors were injected but no CRC error or replay was counted");
+endtask
+
+// Figures of the tree, then the common verdict. With targets the use case 1
+// figures of a tree apply: weights within 2 us of the last pilot RE, RE
+// latency within 2.5 us of the last input beat, error and SINR as on a chip.
+task automatic tree_finish(bit check_targets);
+  $display("FIGURES %s: links up %0d cycles after the first ROLE write", env.name,
+           tree_link_cycles);
+  $display("FIGURES %s: output digest %016x over %0d REs", env.name, tree_digest,
+           tree_digest_res);
+  env.weight_ready_max = tree_weight_max;
+  env.weight_bundles = tree_weight_bundles;
+  env.weight_poll_max = tree_poll_max;
+  env.drv.stall_cycles = tree_stalls;
+  if (check_targets) begin
+    if (tree_weight_max > longint'(WEIGHT_DEADLINE))
+      env.fail($sformatf("weights ready %0d cycles after the last pilot RE, above 2 us",
+                         tree_weight_max));
+    if (env.sb.latency_max > longint'(TREE_LATENCY_LIMIT))
+      env.fail($sformatf("RE latency %0d cycles above 2.5 us", env.sb.latency_max));
+  end
+  env.finish(1'b0);
+endtask
+
+`endif

@@ -1,4 +1,0 @@
-+incdir+rtl/include
-+incdir+dv/top/common
--f rtl/nkr.f
--f dv/top/common/tb.f

@@ -1,3 +1,0 @@
-+incdir+rtl/include
--f rtl/nkr.f
--f dv/top/common/tb.f
