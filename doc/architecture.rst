@@ -96,8 +96,8 @@ constant table ``RECIP[n] = round(2^24 / n)`` for n = 1 to 84, the estimate is
 
 ``h = sat_18(rnd(S * RECIP[L*n_g], 26 - F))``
 
-with F the estimate scale (2 to 6), so h has F fraction bits below the input
-LSB. Layers at or above K are zero. A clamped estimate sets EST_SAT for the
+with F the estimate scale (1 to 6, set by the rule of the interface
+datasheet, section 6.2), so h has F fraction bits below the input LSB. Layers at or above K are zero. A clamped estimate sets EST_SAT for the
 bundle and counts.
 
 The residual energy of the bundle, in units of ``(1/4 LSB)^2``, is
@@ -106,7 +106,11 @@ The residual energy of the bundle, in units of ``(1/4 LSB)^2``, is
 
 and the degrees of freedom are ``dof = NKR_ANTENNAS * (N_sc - K)``, where N_sc
 is the number of pilot subcarriers received in the bundle (zero if negative).
-Both are summed up the tree. The root's noise variance in input LSB squared is
+Both are summed up the tree. R is a signed ``NKR_RESID_W``-bit (54-bit)
+integer. The largest bundle (seven PRBs, 84 subcarriers) with every despread
+component at its 19-bit limit gives ``sum |z|^2`` below 2^51 on a 128-antenna
+chip and below 2^53 over a tree of four such chips, so R never wraps on a chip
+or up the tree. The root's noise variance in input LSB squared is
 ``R * 2^-4 / dof``, computed as the inverter's numerics document states, never
 below the floor register and equal to it when dof is zero.
 
@@ -178,6 +182,40 @@ block exponent is ``E = min(15, max_l E_l)`` and the output is
 so that ``x_l / mu_l = o_l * 2^(E - 15)``. Layers at or above K are zero. A
 clamp sets OUT_SAT on the RE. An RE without weights of its own generation is
 output as zeros with E = 0 and its flag.
+
+3.8 Precoding (dl and mac)
+--------------------------
+
+A downlink RE is precoded with the weights, the layer count K and the bundle
+layout (P, first PRB, PRB count) stored with the generation that its symbol is
+bound to (section 6). Its PRB is ``floor(k / 12)`` for subcarrier k. An RE
+whose PRB lies outside the generation's active range is output as zeros with
+FRAMING. Otherwise its bundle is ``min(floor((PRB - first) / P), nb - 1)``
+with ``nb = max(1, floor(count / P))``.
+
+With ``beta_l = m_l * 2^-e_l`` from the bundle's metadata (m_l the 18-bit
+mantissa, e_l the 6-bit exponent of the scale format), the layer symbol x_l
+of the input is normalized to
+
+``v_l = sat_18(rnd(x_l * m_l, max(0, e_l - 16)))``
+
+for layers below K, and ``v_l = 0`` above, so v_l holds ``x_l * beta_l`` with
+16 fraction bits. The exponent is limited at 16 without a left shift, because
+any nonzero x_l saturates v_l when ``e_l < 16``. For the antenna a of beat b
+(antennas 16b to 16b + 15) the array forms the exact sum
+
+``s_a = sum_l a_la * v_l``
+
+with the same weights a_la as detection and no conjugate. With the
+calibration coefficient c_a (CAL register, Q1.14 I and Q) the output sample is
+
+``o_a = sat_16(rnd(c_a * s_a, 30))``
+
+taken from the exact complex product, so ``o_a = c_a * sum_l beta_l * a_la *
+x_l`` in input units. A clamp sets the saturation flag of the beat, and the
+beat counts once in DL_SAT. Every rounding depends on one RE and one antenna
+alone and beta_l comes from the root, so a chip built for 128 antennas gives
+exactly what two 64-antenna chips give.
 
 4. Units and interfaces
 =======================
@@ -285,7 +323,7 @@ always accepts che.
 
 After the last quad, ``che_done_valid`` pulses with ``che_done_slot``,
 ``che_done_gen``, ``che_done_bundle``, ``che_done_snap``,
-``che_done_resid[48]``, ``che_done_dof[16]`` and ``che_done_flags[16]``
+``che_done_resid[NKR_RESID_W]``, ``che_done_dof[16]`` and ``che_done_flags[16]``
 (NKR_BF_*). gram and wst both take it.
 
 4.4 wst
@@ -326,6 +364,18 @@ energy, degrees of freedom), followed by ``NKR_GB_BEATS`` body beats of five
 ``lnk_c1_gram_*``) have the same format. The local stream to inv is
 ``gram_inv_*`` and to the parent ``gram_up_*``.
 
+The merge buffer holds four bundles, one entry for each generation and
+bundle. The local sum and each enabled child's frame join the entry of their
+bundle or open a free one, and the entry's child timer (``cfg_child_timeout``)
+starts when it opens. Entries leave oldest first, once the local sum and every
+enabled child are in or when the timer has run out. A local sum whose rows
+are already being read is always waited for. A child whose configuration id
+differs from the entry's is left out with CFG_MISM. A bundle that leaves
+without every enabled child carries INCOMPLETE up the tree and raises
+CHILD_TO. A frame whose bundle is not newer than the last one sent is stale
+and is dropped, raising and counting STALE. The included sums are added
+modulo 2^44.
+
 4.6 inv
 -------
 
@@ -337,7 +387,7 @@ beats a row of six 40-bit words each. The numerics study widened mu from the
 planned 18 bits to 20, because 18 bits missed the accuracy target at a 30 dB
 condition number (numerics document, section 3.4). A bundle with INVALID or INCOMPLETE set
 produces the tag beat with INVALID set and zero body beats. The same stream
-goes down the tree.
+goes down the tree (section 4.10).
 
 4.7 wgen and mac
 ----------------
@@ -346,12 +396,85 @@ wgen takes the inverse stream, finds the bundle's slot, loads mu into the
 array, streams the estimate rows through it and writes the weights back in
 place, then writes the slot's metadata and marks it valid. It also loads the
 weights of each data RE's bundle through load port ld0 into the array's
-shadow weight registers ahead of the RE.
+shadow weight registers ahead of the RE, and the weights of each downlink run
+through load port ld1. Both loaders write the sets through one quad port,
+because the store returns at most one read a cycle. The metadata of a
+downlink load goes to dl on ``wgen_dl_meta`` and not into the set.
 
 mac takes the data REs from ing and hands one result per RE to post:
 ``mac_re_valid``, ``mac_re_part[48*NKR_LAYERS]`` (P_l as {Q, I} 24-bit),
 ``mac_re_tag``, ``mac_re_gen``, ``mac_re_bundle``, ``mac_re_flags[16]`` and
 ``mac_re_meta[NKR_META_W]``. There is no backpressure on this interface.
+
+mac takes precoding beats from dl and returns the lane sums s_a five cycles
+after the beat is accepted, in order and without backpressure:
+``mac_dl_valid``, ``mac_dl_beat``, ``mac_dl_user[48]`` (passed through) and
+``mac_dl_sum`` (lane i at ``[82i+81:82i]`` as {Q, I}, 41 bits each).
+
+4.7.1 dl
+--------
+
+dl takes the layer symbols from the DL input at the root, or from the
+downlink layer channel of the tree port (``lnk_up_dl_*``) elsewhere, binds each
+symbol to a generation, loads the weights of each bundle run into the array
+through mac, normalizes the layer symbols, issues one beat per 16 antennas and
+calibrates, rounds and clamps the lane sums into the DL output. At the root it
+also sends every RE down the tree on ``dl_dn_*``. A layer frame is three
+256-bit beats, the last one marked: a header beat (tag at [30:0], generation
+at [49:31], generation valid at [50], last RE of the symbol at [51]) and then
+layers 0 to 7 and layers 8 to 15 of the RE. A frame cut short by a link flush
+can give one malformed RE, after which the next frame's last beat realigns
+the assembly.
+
+The root takes the newest completed pilot generation from ing's pilot beats: a
+generation is complete when the last beat of its last bundle's last RE has
+passed (``ing_pil_bundle_last`` on bundle nb - 1 of the pilot's snapshot).
+
+The ports of dl towards the store and the array are listed below.
+
+=======================  ==================  ======  =================================
+signal                   width               driver  meaning
+=======================  ==================  ======  =================================
+dl_pin_bind_valid        1                   dl      bind a context, pulse
+dl_pin_bind_ctx          1                   dl
+dl_pin_bind_gen          NKR_GEN_W           dl
+wst_pin_bind_done        1                   wst     two cycles after the bind
+wst_pin_bind_ok          1                   wst     generation live
+wst_pin_bind_snap        NKR_SNAP_W          wst     snapshot of the generation
+dl_pin_unpin_valid       1                   dl      a bundle's last RE has issued
+dl_pin_unpin_ctx         1                   dl
+dl_pin_unpin_bundle      NKR_BUNDLE_W        dl
+dl_pin_release_valid     1                   dl      the symbol's last RE has issued
+dl_pin_release_ctx       1                   dl
+dl_mac_ld_valid          1                   dl      load a bundle into a free set
+mac_dl_ld_ready          1                   mac
+dl_mac_ld_gen            NKR_GEN_W           dl
+dl_mac_ld_bundle         NKR_BUNDLE_W        dl
+mac_dl_ld_set            1                   mac     set given with the handshake
+mac_dl_ld_done           1                   mac     load finished
+mac_dl_ld_status         NKR_LD_W            mac     NKR_LD_* of the load
+wgen_dl_meta             NKR_META_W          wgen    metadata of the last OK load
+mac_dl_lost              1                   mac     the set was taken back
+dl_mac_free              1                   dl      the run has left its set
+dl_mac_valid             1                   dl      precoding beat
+mac_dl_ready             1                   mac
+dl_mac_beat              NKR_BEAT_IDX_W      dl
+dl_mac_set               1                   dl
+dl_mac_zero              1                   dl      beat without weights
+dl_mac_sym               16 x 36             dl      v_l of layer l on lane l
+dl_mac_user              48                  dl      tag and flags, as DL TUSER
+=======================  ==================  ======  =================================
+
+mac forwards a downlink load to wgen on ``mac_wgen_dl_*`` (valid, ready, gen,
+bundle, set) and takes its end on ``wgen_mac_dl_done``, ``wgen_mac_dl_set``
+and ``wgen_mac_dl_status``, which have the meaning of the uplink load ports.
+``mac_dl_ready`` is high only for a beat with ``dl_mac_zero`` or for the set
+that the downlink holds with its load finished.
+
+seq reaches the calibration table through ``seq_cal_req``, ``seq_cal_we``,
+``seq_cal_addr`` and ``seq_cal_wdata``, held until ``dl_cal_ack``. A read
+returns the entry on ``dl_cal_rdata`` with the acknowledge, and a write
+returns zero there.
 
 4.8 post and seq
 ----------------
@@ -359,6 +482,31 @@ mac takes the data REs from ing and hands one result per RE to post:
 post merges the children's partials (``lnk_c<n>_det_*``), forwards the sum to
 the parent off the root (``post_up_*``), and at the root drives the UL AXI-S
 output. seq holds the registers, tables, counters and the APB bridge.
+
+post keeps each local result in a 256-RE alignment buffer until the
+children's partials of the same RE are in. An entry holds the partials, the
+tag, the flags, the arrival time and a 5-bit side index. The fields that the
+root needs after the merge (K, the PRB range, the bias and SINR of every
+layer and the noise) are the same for every RE of a mac run, so they are kept
+once per run in a side table of 32 entries. A new entry is written when an RE
+brings fields that differ from those of the previous RE, and entries are
+freed in order as the merged REs read them. A bundle spans at least 12 REs,
+so the alignment buffer and the merge stages hold at most 23 bundles. The
+remaining entries cover the short runs at the edges of a symbol and of the
+PRB range.
+
+The merge takes the head of the alignment buffer when each enabled child's
+head holds the same tag (frame, slot, symbol and subcarrier) or that child is
+known to be missing. A child head with an older tag is dropped as stale
+(STALE, counted). A child head with a newer tag shows that the child never
+sends this RE, so the RE is incomplete at once. Once the local head has waited
+``cfg_merge_timeout`` cycles, a child with nothing queued is missing. The head
+is also treated as late when the alignment buffer holds 248 REs or 28 side
+entries are in use, so neither overflows while the merge keeps pace. An RE
+that still finds either full is dropped with UL_OVF. An incomplete RE leaves
+with zero partials, its own flags and MERGE_TO. The partials are added modulo
+2^24 per component. Off the root the merged RE goes to ``post_up_*`` when the
+parent port is enabled and is discarded otherwise.
 
 4.9 Interface rules settled in design
 -------------------------------------
@@ -382,8 +530,11 @@ ing and che:
 * che opens a bundle only at its first subcarrier. A FRAMING RE, or a bundle
   cut short by another bundle or a new symbol, closes the bundle INVALID with
   zero residual energy and degrees of freedom, and no rows are written.
-* After a core reset che clears the pilot table in 4,096 cycles. Table
-  accesses wait and lookups read zero meanwhile.
+* che keeps a written bit for every pilot table entry. The core reset clears
+  the bits and a table write sets one. A lookup of an entry whose bit is clear
+  reads zero and closes the bundle INVALID with PILOT_UNSET, and a table read
+  of such an entry returns zero. The table itself is never cleared, so a table
+  access after a reset waits only for pilot lookups.
 
 Weight store:
 
@@ -395,12 +546,19 @@ Weight store:
 * The single port serves che first, then load port ld0, then a rotation of
   load port ld1, wgen writes, wgen reads and gram reads.
 * ``ld<n>_retire`` retires the port's oldest registration. A port holds up to
-  four registrations and gets WAIT when they are full. A bundle that the
-  newest generation never allocated answers WAIT, and INVALID once the
-  generation has had no allocation for ``cfg_bundle_timeout`` cycles.
+  four registrations and gets WAIT when they are full. A bundle that its
+  generation never allocated answers INVALID at once. Loads of a generation
+  come only from symbols after its pilot symbol, and che allocates only
+  during the pilot symbol, so such a bundle can no longer be allocated.
 * A find answered OK holds the slot until wgen's metadata write, which ends
   every find. The write makes the slot valid only after ``gram_taken``.
-* The bundle timeout counts from ``che_done``.
+* The bundle timeout counts from the last beat of the bundle's last pilot RE
+  at ``ul_in``. ``che_done`` follows that beat after the fixed latency
+  ``NKR_PIL_DONE_LAT`` of ing and che, so the store stamps the slot with the
+  time of ``che_done`` less that latency. The latency is fixed because che's
+  finalizer is idle whenever a bundle closes at a legal input rate, which the
+  che checker asserts. The store checks one slot a cycle for expiry, so a
+  timeout takes effect up to ``NKR_WST_SLOTS + 4`` cycles late.
 * The downlink pin ports are ``dl_pin_bind_*`` (context, generation, answered
   two cycles later), ``dl_pin_unpin_*`` (context, bundle) and
   ``dl_pin_release_*`` (context). A bundle is loaded before it is unpinned.
@@ -452,6 +610,36 @@ mac_wgen_col_data        NKR_ROW_W           mac
 mac_wgen_col_sat         NKR_LAYERS          mac
 =======================  ==================  ======
 
+4.10 link and the downward forks
+--------------------------------
+
+The tree port unit ``nkr_link`` (tree port document, section 12) joins the
+client streams to the three tree ports. gram sends on ``gram_up_*`` and takes
+``lnk_c<n>_gram_*``, post sends on ``post_up_*`` and takes
+``lnk_c<n>_det_*``, and dl sends on ``dl_dn_*`` and takes ``lnk_up_dl_*``.
+Its error and counter pulses are ORed into seq with those of the other units,
+and ``lnk_link_up`` drives the link bits of STATUS. seq does not yet read
+``lnk_state`` or ``lnk_stale_epoch``.
+
+The two downward streams are forked in ``nkr_top``. The source of the inverse
+stream is inv at the root and the parent's inverse channel (``lnk_up_inv_*``)
+on every other chip. Each beat goes to wgen and, while a child port is
+enabled, to the link's downward input ``inv_dn_*`` in the same cycle. The
+valid of each consumer is qualified by the ready of the other, and the
+source's ready is the AND of both, so a middle chip forwards exactly the
+frames that it uses itself. wgen takes the parent's stream as it takes inv's,
+because D, the exponents, beta, 1/mu and the noise in it are the root's. The
+layer frames are forked in the same way. At the root dl's ``dl_dn_*`` goes to
+the link alone, and on every other chip the parent's ``lnk_up_dl_*`` goes to
+dl and to the children.
+
+After a link session flush the link ends a packet being read out without its
+last beat, so the client sees the head of that packet joined to the next
+packet. gram drops the joined frame as too long. post can give the remaining
+REs of the cut frame (at most five) and dl one RE malformed before the next
+last beat realigns them (section 4.7.1). wgen does not check the length of an
+inverse frame in this release.
+
 5. Weight store and bundle life cycle
 =====================================
 
@@ -477,19 +665,80 @@ NO_SLOT.
 An uplink data RE uses the generation of the latest pilot of its own slot that
 started before its symbol. If that generation is valid for the RE's bundle the
 RE is detected. If it is still in progress the RE waits in the input FIFO and
-the bundle timeout bounds the wait. If there is none, or it is invalid, or the
-store no longer holds it, the RE is output as zeros with its flag.
+the bundle timeout bounds the wait. If there is none, or its pilot symbol
+never opened the RE's bundle (INVALID), or the bundle is invalid, or the store
+no longer holds it, the RE is output as zeros with its flag.
 
 6. Array sharing
 ================
 
 The mac array serves uplink detection first, weight generation second and
-downlink precoding last, one RE or one estimate row at a time. Uplink
-detection uses the whole array at line rate during data bursts. Weight
-generation uses the pilot bursts and the gaps. Downlink precoding gets the
-remaining cycles, and its input is held with TREADY low when it has none.
-Downlink weights cannot be overwritten while a downlink symbol still needs
-them, because of the pins of section 5.
+downlink precoding last, one beat or one estimate row a cycle. Uplink
+detection uses the whole array at line rate during data bursts at 64
+antennas. Weight generation uses the pilot bursts and the gaps. Downlink
+precoding gets the remaining cycles.
+
+6.1 Weight sets
+---------------
+
+Uplink runs and downlink runs share the array's two weight sets. Uplink runs
+alternate between them as section 4.9 states. A downlink run is the REs of one
+bundle in one symbol, and it holds at most one set. It asks for a set only
+while no uplink load waits, and it takes a free set, the one that the current
+uplink run does not hold. When an uplink load needs the set that the downlink
+holds, it takes the set back as soon as the downlink load into it has
+finished, and mac pulses ``mac_dl_lost``. The downlink stops issuing, loads the
+same bundle again when a set is free and continues with the next beat of its
+RE. An uplink load therefore waits at most for one downlink load in progress
+(``NKR_QUADS`` quads and the store's answer), which the 16-RE look-ahead buffer
+covers. A downlink load that finds its bundle still in weight generation (load
+status WAIT) ends at once and frees the set, and dl asks again 15 cycles
+later, so a downlink symbol that waits for its weights never holds a set. A
+downlink run that ends frees its set with ``dl_mac_free``.
+
+6.2 Binding and pins
+--------------------
+
+The first RE of a downlink symbol (a tag whose frame, slot or symbol differs
+from the previous RE, or the RE after a TLAST) binds the symbol at the root to
+the newest generation whose pilot has completed, and the generation travels
+with the layer frames. dl binds one of two pin contexts with that generation.
+From then on the store keeps every bundle of the generation, so a newer pilot
+of any bundle size cannot overwrite them. dl unpins a bundle when the last RE
+of its run has issued its last beat and releases the context when the
+symbol's last RE has done so. A context is bound again only after its release,
+so a symbol never drops the pins of a symbol behind it in the queue. Each
+load still checks the generation, and an RE whose bundle is invalid or no
+longer holds its generation is output as zeros with INVALID or GEN_MISM,
+never with other weights. A symbol whose bind fails gives GEN_MISM on every
+RE, and a symbol at the root with no completed pilot since reset gives
+NO_WEIGHTS.
+
+6.3 Flow control and throughput
+-------------------------------
+
+A downlink RE waits in a queue of four REs for its run's weights. When the
+queue is full, ``dl_in_tready`` (or ``dl_up_dl_ready``) is low, so a symbol
+that cannot get the array is held at the input. Beats are issued only with a
+place reserved in the 16-beat output FIFO, so backpressure on the DL output
+stops the issue and no RE is dropped or reordered.
+
+The downlink throughput is set by the issue rate and by one load per bundle
+run, because a run waits for its load. With the array free, the dl unit test
+measured 5.2 and 5.0 cycles an RE at 64 antennas (P = 2, seeds 1 and 2)
+against a line rate of 4, and 1.7 and 2.1 cycles at 16 antennas (P = 1). While uplink data bursts run at line rate at 64
+antennas the array has no free cycle, so the downlink throughput is zero and
+its input is held. At 16 and 32 antennas the downlink gets the cycles that
+detection leaves, less one reload each time an uplink run takes its set back.
+This share was not measured.
+
+6.4 Reset
+---------
+
+A core reset clears dl with the rest of the core, including the newest
+generation and the calibration table (1.0 on every antenna). During the reset
+and until its synchronizer releases, ``dl_in_tready`` is low. A DL beat offered
+in the first cycle after the release is accepted in the cycle after that.
 
 7. Budgets
 ==========

@@ -52,8 +52,8 @@ The findings and their resolutions are listed below.
        of freedom a group and sigma^2 was 1.4 dB high.
      - medium
      - dof = antennas x (pilot subcarriers in the bundle - K).
-     - che unit test at K = 5, 13 with L = 4; top-level noise and SINR test
-       at K = 5, 6, 13, 14 (not yet written).
+     - che unit test at K = 5, 13 with L = 4; make test-k_not_multiple
+       (noise and SINR at K = 5, 6, 13, 14 with L = 4).
    * - R-04
      - 1-PRB bundles last 48 cycles while gram needs 64, wgen 64 and inv 80,
        and the store would be 133 % busy.
@@ -62,23 +62,24 @@ The findings and their resolutions are listed below.
        backlog waits in the store, and the 2 us figure is stated for bundles
        of two or more PRBs.
      - che unit test with 136 back-to-back 1-PRB bundles, wst arbitration
-       test; top-level test at K = 12 (not yet written).
+       test; make test-bundles_1prb (136 one-PRB bundles at K = 12).
    * - R-05
      - Two 32-bit adds in one stage take 2.2 ns against the 2.035 ns period,
        and the real adds are 38 to 44 bits wide.
      - high
      - One carry-propagate add a stage, carry-save inside trees, and an early
        synthesis run before stage counts were frozen.
-     - make synth-probe (figures in the architecture document); make synth on
-       the full design (not yet run).
+     - make synth-probe (figures in the architecture document); make synth
+       unit by unit (figures in the README; gram and mac not yet run at
+       full size, che failing before its pipelining changes).
    * - R-06
      - Two fixed fraction bits in the estimate fail the accuracy target at
        -42 dBFS (about -38 dB output error at a 30 dB condition number).
      - high
-     - Shadowed estimate scale F of 2 to 6 fraction bits, set by software
-       from the input power meter.
-     - make numerics sweep from -6 to -42 dBFS; top-level accuracy sweep (not
-       yet written).
+     - Shadowed estimate scale F of 1 to 6 fraction bits, set by software
+       from the input power meter by the rule of the interface datasheet.
+     - make numerics sweep from -6 to -42 dBFS; make test-accuracy and make
+       accept (accuracy_full) at -6, -12, -24, -36 and -42 dBFS.
    * - R-07
      - A noise estimate from the rounded estimates misses the SINR target by
        up to 0.08 dB rms at -42 dBFS and 30 dB SINR.
@@ -125,15 +126,17 @@ The findings and their resolutions are listed below.
      - high
      - INIT and INIT-ACK with a reset epoch, one flush per new epoch, frames
        tagged with the epoch (see R-15).
-     - make model (link run with resets of either end); 2- and 4-chip core
-       reset tests (not yet written).
+     - make model (link run with resets of either end); make test-link
+       (reset of either end in mid-traffic and during INIT, cases L1 to
+       L4); 2- and 4-chip core reset tests (not yet written).
    * - R-13
      - The four-chip budget had 83 cycles of slack with inv at 100 % load,
        so one replay made every later bundle late.
      - medium
      - inv accepts one bundle every 80 cycles, the deadline is required on
        error-free links and the CRC test reports the worst weight latency.
-     - inv unit throughput test; 4-chip CRC test (not yet written).
+     - inv unit throughput test; make test-link (replay cost at line
+       rate); 4-chip CRC test (not yet written).
    * - R-14
      - A line-rate DL symbol that outranked weight generation starved it
        through a pilot burst, so UL weights were late and the input FIFO
@@ -166,8 +169,9 @@ The findings and their resolutions are listed below.
      - high
      - The generation includes the system frame number, and a superseded
        generation's slots are freed, so only the live generations exist.
-     - wst unit test of supersession and MISMATCH; 20-slot top-level test
-       (not yet written).
+     - wst unit test of supersession and MISMATCH; make test-frame_wrap
+       (across the frame and SFN wrap, a later pilot over fewer PRBs) and
+       make test-generations.
    * - R-18
      - With a bundle-size change a pilot overwrote slots that a bound DL
        symbol had yet to read, because slot index equalled bundle index.
@@ -183,4 +187,6 @@ The findings and their resolutions are listed below.
      - Commit only at an armed target frame and slot, written last, and a
        configuration id in Gram frames whose mismatch makes the bundle
        incomplete.
-     - seq unit test of armed commit; gram unit test of id mismatch.
+     - seq unit test of armed commit; gram unit test of id mismatch; make
+       test-reconfig (configuration changed every slot, writes that straddle
+       a slot boundary, a commit naming the slot in progress refused).

@@ -84,10 +84,8 @@ dn1_tx_*          out  1, 1, 256            tree port to child 1
 dn1_rx_*          in   1, 1, 256            tree port from child 1
 ================  ===  ===================  ======================================
 
-In this release the downlink ports and the tree ports are held idle:
-``dl_in_tready`` and ``dl_out_tvalid`` are low, every ``*_tx_valid`` is low
-and the ``*_rx_*`` inputs are ignored. A chip therefore works only as a single
-root. The calibration table answers every access with PSLVERR.
+A tree port that its ROLE bit leaves unused (section 5.2) sends nothing and
+ignores its ``*_rx_*`` inputs, so a single chip may tie those inputs low.
 
 4. Streams
 ==========
@@ -210,15 +208,63 @@ generation.
 4.6 Downlink streams
 --------------------
 
-The downlink input carries one RE a beat, layer l at ``tdata[32l+31:32l]`` as
-{Q, I}, with the tag in ``tuser[30:0]``. The downlink output carries one RE in
-``NKR_BEATS`` beats, antenna lane i of beat b at ``tdata[32i+31:32i]``, the tag
-in ``tuser[30:0]`` and flags in ``tuser[39:32]`` (bit 0 NO_WEIGHTS, 1 INVALID,
-2 GEN_MISM, 3 saturation in this beat, 4 FRAMING). Both are held idle in this
-release.
+The downlink input at the root carries one RE a beat. Layer l is
+``tdata[32l+31:32l]`` as {Q[15:0], I[15:0]} in two's complement, and layers at
+or above the generation's K are ignored. ``tuser[30:0]`` holds the tag and
+``tuser[31]`` is reserved. TLAST marks the last RE of a symbol. A new symbol
+starts at the RE after a TLAST or at an RE whose frame, slot or symbol differs
+from the previous RE. The REs of a symbol must arrive in increasing subcarrier
+order. A bundle whose REs come back after another bundle's REs is loaded
+again and may find its weights gone (GEN_MISM).
+
+Each symbol is precoded with the newest generation whose pilot had completed
+when its first RE was accepted, as the architecture document states (sections
+3.8 and 6). The input is accepted while the downlink queue has room and is
+held with ``dl_in_tready`` low otherwise, for example while uplink data bursts
+use the array. It is ignored, with ``dl_in_tready`` low, while the DL enable
+bit of ROLE is clear and on a chip that is not the root.
+
+Every accepted RE yields exactly ``NKR_BEATS`` output beats, in input order,
+on every chip. Antenna 16b + i is lane i of beat b, ``tdata[32i+31:32i]`` as
+{Q, I}, and TLAST marks beat ``NKR_BEATS - 1``. The output waits while
+``dl_out_tready`` is low and holds its beat, and nothing is dropped. The output
+TUSER is laid out as follows.
+
+=======  ==========  ================================================
+bits     field       meaning
+=======  ==========  ================================================
+30:0     tag         tag of the input RE
+31       reserved    zero
+39:32    flags       downlink flags, listed below
+47:40    reserved    zero
+=======  ==========  ================================================
+
+The downlink flags are listed below. An RE with any of the bits 0, 1, 2 or 4
+is output as zeros on every beat and never with weights of another bundle or
+generation.
+
+===  ===========  ==================================================
+bit  name         meaning
+===  ===========  ==================================================
+0    NO_WEIGHTS   no pilot had completed since the core reset
+1    INVALID      the bundle of the bound generation is invalid or
+                  timed out
+2    GEN_MISM     the bound generation is not in the weight store,
+                  or no longer holds the bundle
+3    SAT          a sample of this beat was clamped (beat only)
+4    FRAMING      the subcarrier lies outside the active PRB range of
+                  the bound generation
+===  ===========  ==================================================
+
+The errors NO_WEIGHTS, GEN_MISM, FRAMING and DL_SAT of the ERR register and
+the counters DL_RE_IN, DL_RE_OUT and DL_SAT (beats with a clamped sample)
+report the downlink.
 
 5. Tree port
 ============
+
+5.1 Frames and merging
+----------------------
 
 The tree port's beat, frame and control formats, its credit, acknowledgement,
 replay and epoch rules are specified in the tree port document
@@ -228,6 +274,83 @@ Gram frame sequence holds one tag beat and ``NKR_GB_BEATS`` body beats for
 each bundle, and an inverse sequence one tag beat and ``NKR_IB_BEATS`` body
 beats. A Gram tag beat carries the configuration id, and a child whose id
 differs from the root's makes the bundle incomplete.
+
+Every chip waits for each enabled child's Gram frame of a bundle for up to
+CFG_CTO cycles from the first arrival of that bundle, local or child, and then
+sends the bundle on with INCOMPLETE and raises CHILD_TO. The root answers a
+bundle with INVALID or INCOMPLETE by an inverse tag beat that carries INVALID
+and no body beats, so the bundle is invalid on every chip and its data REs
+leave as zeros with INVALID. post waits for each enabled child's partial of an
+RE for up to CFG_MTO cycles from the RE's arrival from mac, and an RE that is
+not complete by then leaves as zeros with MERGE_TO. A child frame or partial
+older than the one awaited is dropped with STALE.
+
+5.2 Roles
+---------
+
+The ROLE register sets the part a chip plays in the tree. The root has the
+root bit set and the parent enable bit clear. Every other chip has the parent
+enable bit set and the root bit clear. A child enable bit is set for each
+downward port with a chip attached. One chip of a tree is the root, and only
+the root drives the uplink output and takes the downlink layer input. Every
+chip needs the UL and DL enable bits, because each takes its own uplink input
+and drives its own downlink output.
+
+In the testbench harness chip 0 is the root and chip 1 is child 0 of the
+root. With four chips, chip 2 is child 1 of the root and chip 3 is child 0 of
+chip 1. The ROLE values for the harness are given in the following table.
+
+=====  ======  ======  ==============
+chips  chip    ROLE    ports used
+=====  ======  ======  ==============
+1      0       0x301   none
+2      0       0x305   dn0
+2      1       0x302   up
+4      0       0x30D   dn0, dn1
+4      1       0x306   up, dn0
+4      2, 3    0x302   up
+=====  ======  ======  ==============
+
+A port takes its enable one cycle after the ROLE write. A port whose bit is
+clear is held as after a core reset, and setting the bit again starts a new
+link session, so ROLE is written once before traffic starts. The inverse and
+downlink layer streams go to every enabled child in the same cycle, so an
+enabled child port whose link is down holds both streams, and with them the
+chip's own weight generation, once its 32-beat transmit queue is full.
+Software clears the enable bit of a child that is lost.
+
+5.3 Antennas
+------------
+
+A chip owns the antennas of its own uplink input and downlink output and holds
+no antenna number. Chip c of the harness owns array antennas
+c * NKR_ANTENNAS to (c + 1) * NKR_ANTENNAS - 1, so lane i of beat b on chip c
+is array antenna c * NKR_ANTENNAS + 16b + i in both directions, and CAL a of
+chip c calibrates that chip's antenna a. The root's uplink output is
+bit-identical to that of one chip built for all antennas of the tree, whatever
+the assignment, because partial sums are exact or rounded per 16-antenna beat
+and are added modulo 2^44 and 2^24.
+
+5.4 Starting a tree
+-------------------
+
+A tree is started in the following order:
+
+1. Reset the core and APB of every chip.
+2. Write ROLE on every chip, in any order. Each enabled port leaves QUIET
+   after 1,024 cycles and comes up once its partner is enabled. Poll STATUS on
+   every chip until each enabled port reads link up (bit 0 for the parent
+   port, bits 1 and 2 for the child ports). With 49-cycle hops the harness
+   links are up within 1,400 cycles of the first ROLE write.
+3. Write the same shadow set, pilot table and slot schedule to every chip and
+   arm COMMIT with the same target on every chip (section 6.2).
+4. Start the uplink input of every chip with the same REs in the same order.
+   The harness drives the beats of an RE to every chip in the same cycles. A
+   child's partial must reach its parent within CFG_MTO cycles of the
+   parent's own RE and its Gram frame within CFG_CTO cycles, or the RE or
+   bundle times out (section 5.1).
+5. Send downlink layer symbols to the root only. Every chip drives the
+   downlink output of its own antennas.
 
 6. Registers
 ============
@@ -278,7 +401,8 @@ address        name             type  content
 0x0800+4a      SAT a            RC    antenna a < NKR_ANTENNAS saturation
                                       count, 16 bits
 0x4000+4k      PILOT k          RW    k < 4096, {Q[31:16], I[15:0]} Q1.14
-0x8000+4a      CAL a            RW    a < NKR_ANTENNAS, calibration
+0x8000+4a      CAL a            RW    a < NKR_ANTENNAS, {Q[31:16], I[15:0]}
+                                      Q1.14, resets to 1.0 (0x00004000)
 =============  ===============  ====  =========================================
 
 Types: RO read only, RW read and write, SH shadowed (read returns the
@@ -287,9 +411,14 @@ clears it.
 
 The reset values of the active and shadow sets are K = 16, PRBs 0 to 272,
 P = 2, L = 4, ZF = 0, F = 4, gain reference 0, floor 1.0, ZF threshold
-0x0010, MMSE threshold 2.0, id 0 and timeouts of 4,096 cycles. ROLE resets to
+0x0010, MMSE threshold 64.0, id 0 and timeouts of 4,096 cycles. ROLE resets to
 zero, so the block ignores uplink input until software sets the root and UL
 enable bits.
+
+The MMSE threshold's reset value flags a bundle with two identical users at
+every K up to 16 with P = 2 and up to 11 with P = 1, and no bundle of use case
+1. A bundle with K = 12 * P has no noise degrees of freedom, so its noise
+variance is the floor and NEAR_SING cannot be relied on there.
 
 6.2 Configuration commit
 ------------------------
@@ -303,18 +432,41 @@ set is refused: the old active set stays, CFG_ILLEGAL is set and the armed bit
 clears. A set is legal when
 
 * 1 <= K <= NKR_LAYERS and K <= 12 * min(P, count),
-* L is 2 or 4, P is 1, 2 or 4, 2 <= F <= 6,
+* L is 2 or 4, P is 1, 2 or 4, 1 <= F <= 6,
 * count >= 1, first + count <= NKR_PRBS,
 * ``max(1, floor(count / P)) <= NKR_BUNDLES``.
+
+A target equal to the slot in progress is refused when COMMIT is written,
+because that slot has already started with the old set. The armed bit stays
+clear, CFG_LATE is set and the active set is unchanged. The slot in progress
+is the sfn and slot of the latest uplink beat that started a slot. There is
+none after a core reset until the first uplink beat. Any other target is armed
+and is taken when its frame and slot come round, which for a slot that has
+just passed is 1,024 frames later. A COMMIT write whose APB transfer overlaps
+the first beat of its target slot is either taken at that beat or refused
+with CFG_LATE, and both outcomes are correct.
 
 Every chip of a tree must be armed with the same target, so all chips switch
 at the same slot. The configuration id travels with the Gram frames, and a
 child that committed a different id makes the bundle incomplete rather than
 mixing configurations. The estimate scale F must be the same on every chip.
 
-Software chooses F from the power meter. With ``P_rms`` the mean sample power
-of a pilot symbol in input LSB squared, F rises by one for every 6 dB below
-full scale as the numerics document states.
+Software chooses F from the power meter. With ``P_in`` the mean sample power
+of a pilot symbol (PWR_HI and PWR_LO divided by PWR_COUNT) in aligned input
+LSB squared, F is ``min(6, max(1, floor(15 - log2(P_in) / 2)))``. This covers
+the input range of -6 to -42 dBFS as the table below shows, with dBFS taken
+against a full-scale power of 2^30.
+
+=========================  ===  ===================
+P_in                       F    input level
+=========================  ===  ===================
+above 2^26                 1    above -12 dBFS
+2^24 < P_in <= 2^26        2    -18 to -12 dBFS
+2^22 < P_in <= 2^24        3    -24 to -18 dBFS
+2^20 < P_in <= 2^22        4    -30 to -24 dBFS
+2^18 < P_in <= 2^20        5    -36 to -30 dBFS
+2^18 and below             6    below -36 dBFS
+=========================  ===  ===================
 
 6.3 Slot schedule table
 -----------------------
@@ -357,6 +509,8 @@ bit  name          set when
 19   NO_WEIGHTS    a data RE had no generation
 20   COMMIT        an armed commit was taken (event)
 21   CFG_MISM      a child's configuration id differed
+22   CFG_LATE      a COMMIT write named the slot in progress
+23   PILOT_UNSET   a pilot RE found its pilot table entry unwritten
 ===  ============  ==============================================
 
 6.5 Counters
@@ -386,6 +540,35 @@ n    name          counts
 15   DL_SAT        saturated downlink samples
 ===  ============  ==============================================
 
+6.6 APB transfer time
+---------------------
+
+Every APB transfer ends with PREADY at most 10 ``pclk`` cycles plus 24 ``clk``
+cycles after its setup phase, pilot table accesses included, when the core is
+out of reset. The bound holds for the first transfer after either reset and
+for a transfer that meets pilot traffic, because a pilot RE's table lookup
+delays a table access by one cycle at most.
+
+6.7 Bundle timeout
+------------------
+
+A bundle's timeout starts in the cycle in which the last beat of its last
+pilot RE is accepted at ``ul_in``. Its weights count as ready when the weight
+store marks the bundle valid. The outcome depends on the ready time t, in
+``clk`` cycles from that beat, and on the active CFG_BTO value T, as follows.
+
+========================================  ==================================
+ready time                                outcome
+========================================  ==================================
+t <= T                                    the bundle is valid
+T < t <= T + NKR_WST_SLOTS + 4            valid, or invalid with BUNDLE_TO
+                                          (either is correct)
+t > T + NKR_WST_SLOTS + 4                 invalid with BUNDLE_TO
+========================================  ==================================
+
+The data REs of an invalid bundle are output as zeros with INVALID. The
+window exists because the store checks one slot a cycle in turn.
+
 7. Reset
 ========
 
@@ -397,7 +580,19 @@ the pilot table contents' validity (the pilot table must be reloaded). While
 it is low and until its synchronizer releases, ``ul_in_tready`` is low, the
 outputs' valid signals are low, and every APB transfer completes with PSLVERR
 and reads zero. The first APB transfer and the first uplink beat in the cycle
-after the release are served normally.
+after the release are served normally, the APB transfer within the bound of
+section 6.6. ``dl_in_tready`` is also low during the reset, and it stays low
+after the release until software sets the DL enable bit of ROLE, which the
+reset clears (section 4.6). A downlink beat offered in the first cycle after
+that write is accepted normally. The reset forgets the newest pilot generation, so downlink REs give
+NO_WEIGHTS until a pilot completes, and it sets every calibration
+coefficient to 1.0.
+
+Every pilot table entry reads zero until it is written after the core reset.
+A pilot RE whose entry has not been written since the reset makes its bundle
+INVALID and sets PILOT_UNSET, so the data REs of that bundle are output as
+zeros with INVALID. The table is not cleared, and it needs no time after the
+reset before it can be accessed.
 
 An APB reset alone (``presetn`` low) resets only the APB side of the bridge.
 A transfer in flight at that moment completes in the core and its response is
@@ -415,7 +610,9 @@ case                                    outcome
 ======================================  ===================================
 shadow write in the commit cycle        the write lands in the shadow after
                                         the copy and is not committed
-COMMIT write in the commit cycle        the new value arms a new commit
+COMMIT write in the commit cycle        the new value arms a new commit,
+                                        or gets CFG_LATE if it names the
+                                        slot that starts in that cycle
 ERR clear with an error in that cycle   the bit stays set
 counter clear with an event in that     the counter reads one afterwards
 cycle
@@ -430,5 +627,10 @@ schedule table write                    takes effect for symbols that start
                                         after the write completes
 PWR_SYM read while a symbol ends        the latched set is the old or the
                                         new symbol's, never a mix
+CAL write during downlink traffic       every beat that reaches the
+                                        calibration stage after the write
+                                        uses the new coefficient, beats in
+                                        flight may use either, and I and
+                                        Q of a sample are never mixed
 two error sources in one cycle          both bits set
 ======================================  ===================================

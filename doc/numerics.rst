@@ -69,8 +69,9 @@ nonzero real float p has ``2^(W-3) <= m_I <= 2^(W-2)``.
 ------------------
 
 The noise variance sigma^2 is computed in UF16 with bias 0 from the residual
-energy R (48-bit signed) and the degrees of freedom dof (16-bit unsigned) of
-the tag beat. When dof is zero or R is at most zero, the computed code is 0.
+energy R (``NKR_RESID_W`` bits, signed) and the degrees of freedom dof (16-bit
+unsigned) of the tag beat. When dof is zero or R is at most zero, the computed
+code is 0.
 Otherwise, with ``ROM_R`` the reciprocal seed table (``nkr_recip_rom``, seed
 ``min(4095, round(4096 / (1 + (i + 1/2)/256)))`` for index i):
 
@@ -404,10 +405,10 @@ the chip's power meter provides:
 
 This puts ``2^F * sqrt(P_in)`` between 2^14 and 2^15, so a single layer's
 estimate has its RMS 9 to 12 dB below the 18-bit limit, room for the fading
-peaks over 64 antennas. Inputs above -12 dBFS need F = 1, which is outside
-the range 2 to 6 of architecture section 3.2. With F held at 2, a single
-layer at -6 dBFS saturates its estimates (marked s in section 3.3) and the
-error rises to about -31 dB.
+peaks over 64 antennas. The rule gives F = 1 above -12 dBFS and F = 6 below
+-36 dBFS, so the legal range of 1 to 6 covers inputs from -6 to -42 dBFS.
+With F held at 2 instead, a single layer at -6 dBFS saturates its estimates
+and the error rises to about -31 dB.
 
 3.3 Output error
 ----------------
