@@ -91,8 +91,10 @@ The findings and their resolutions are listed below.
        100 to 175 cycles later.
      - medium
      - A Gram merge buffer of four bundles in every chip.
-     - gram unit test with late children; 4-chip line-rate test (not yet
-       written).
+     - gram unit test with late children; make test-tree_quad (four
+       16-antenna chips at one RE every four cycles, every bundle valid,
+       weights within 2 us); the full-size four-chip run is not yet
+       measured.
    * - R-09
      - A new pilot overwrote weights that a DL symbol still needed, so its
        remaining REs were zeroed depending on timing.
@@ -111,7 +113,10 @@ The findings and their resolutions are listed below.
        inverse frames, incomplete flag, invalid inverse for an incomplete
        bundle, stale frames dropped.
      - gram unit test with a child beyond the timeout and a stale frame;
-       4-chip dropped-pilot test (not yet written).
+       make test-tree_drop (a child of a two-chip tree misses a pilot; the
+       slot's REs are zeroed and flagged and the next slot is correct, but
+       the run is a known failure because NO_WEIGHTS is set with INVALID);
+       the 4-chip case at the deepest leaf is not yet written.
    * - R-11
      - With two identical users in MMSE mode one exponent per bundle left
        the healthy layers about 2 significant bits.
@@ -136,7 +141,8 @@ The findings and their resolutions are listed below.
      - inv accepts one bundle every 80 cycles, the deadline is required on
        error-free links and the CRC test reports the worst weight latency.
      - inv unit throughput test; make test-link (replay cost at line
-       rate); 4-chip CRC test (not yet written).
+       rate); make test-tree_crc (two and four chips with bit errors on every
+       line, outputs bit-exact, worst weight-ready time reported).
    * - R-14
      - A line-rate DL symbol that outranked weight generation starved it
        through a pilot burst, so UL weights were late and the input FIFO

@@ -55,19 +55,34 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-FAILING_ROWS
+tree_drop (a16_l4_c2, seeds 1 and 2)      after a child misses a pilot symbol, the
+                                          slot's REs leave the root zeroed with
+                                          NO_WEIGHTS as well as INVALID, while the
+                                          interface datasheet (section 5.1) names
+                                          INVALID alone, and the child counts no bad
+                                          bundle
+tree_quad_full (accept suite)             the model holds at most 128 antennas, so
+                                          the four-chip run of 64-antenna chips
+                                          stops at its start
+use case 1 figures on four chips          measured on 16-antenna chips only
+                                          (tree_quad); the full-size four-chip run
+                                          is the one above
+use case 2 leakage below -40 dB           not measured (no downlink model)
 timing of che at 2,035 ps                 the first synthesis (``make synth-che``)
                                           failed by up to 412 ps at 4,774 end points
                                           (multi-operand adds, 26 x 26 squares, the
                                           estimate multiply); the adds and the pilot
-                                          read are now split over more stages, and
-                                          CHE_RERUN
+                                          read are now split over more stages, but
+                                          che has not been synthesized again; a
+                                          second run at 16 antennas did not finish
 timing of the weight-store grant ports    the grants are combinational from the
                                           requests, so under the half-period port
                                           budget of ``syn/nkr.sdc`` they fail by up
                                           to 343 ps; the whole request-to-grant loop
                                           through wgen and wst measures 812 ps
-timing of inv                             INV_RERUN
+timing of inv                             two synthesis runs did not finish (one
+                                          stopped after 29 minutes, one still in
+                                          Yosys' optimization after an hour)
 timing of mac                             not synthesized; at 4 layers the run went
                                           past 12 GB of memory
 timing of gram at 16 layers               not run; 8 layers meets 2,035 ps with
@@ -77,7 +92,12 @@ DL throughput                             5.0 to 5.2 cycles an RE at 64 antennas
                                           with the array free (dl unit test), above
                                           the 4-cycle line rate; the DL share during
                                           uplink bursts is stated, not measured
-CI time                                   CI_TIME
+CI time                                   ``.ci/run`` took about 18 minutes on 8
+                                          cores with other jobs beside it (lint
+                                          33 s, test 835 s, elab 40 s, mutants
+                                          134 s), above the ten-minute aim; the
+                                          builds of eight top-level
+                                          configurations take most of it
 ========================================  ==========================================
 
 4. Weaknesses

@@ -369,7 +369,7 @@ test            runs    RE         weight      error, dB  SINR, dB  input
 ==============  ======  =========  ==========  =========  ========  ======
 smoke           2 of 2  64         not timed   -88.3      0.000     0
 uc1_short       1 of 1  64         600         -61.1      0.002     0
-uc1_full        1 of 1  64         600         -54.4      0.032     0
+uc1_full        1 of 1  64         610         -54.4      0.032     0
 corners         2 of 2  64         not timed   not a      not a     0
                                                target     target
 twin_users      2 of 2  64         not timed   -73.2      0.000     0
@@ -389,9 +389,13 @@ gains_level     2 of 2  64         not timed   -66.9      0.004     0
 The RE latency of 64 cycles is 130 ns against the 1.5 us target. The corners
 test saturates four antennas on purpose and measures no accuracy. In
 backpressure the latency includes the cycles with ``tready`` held low (up to
-761). The weight-ready time of 600 cycles (1,221 ns) is the worst of 2,176
+761). The weight-ready time of 610 cycles (1,241 ns) is the worst of 2,176
 bundles in uc1_full, against the 2 us (983-cycle) target, and uc1_short and
-generations saw at most 600 cycles. uc1_full took 580 s and delivered 314,496
+generations saw at most 600 cycles. uc1_full was rerun with the driver that
+sends the REs of a burst back to back at one RE every four cycles. The other
+rows were taken with one idle cycle after every RE at 64 antennas (one RE
+every five cycles), and every one of these tests also passes at the
+four-cycle rate in ``make test``. uc1_full delivered 314,496
 output REs with no input stall. With 1-PRB bundles the backlog in the weight
 store makes the last of 136 bundles ready 3,921 cycles after its last pilot
 RE, which is before the next symbol's RE of it, as the architecture document

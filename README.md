@@ -4,45 +4,67 @@ Nekkar-MIMO is a 64-antenna, 16-layer massive-MIMO detector and precoder for a
 100 MHz 5G NR TDD carrier, written in Verilog-2005 for a 491.52 MHz core clock
 on ASAP7. It estimates the channel per bundle of PRBs from orthogonal pilots,
 forms regularized MMSE or zero-forcing weights from the Gram matrix, and
-applies them in an array of 256 complex MACs. Identical chips join in a tree
-of up to four, and only the root inverts the Gram matrix.
+applies them in an array of 256 complex MACs for uplink detection and
+downlink precoding. Identical chips join in a tree of up to four through
+three tree ports, and only the root inverts the Gram matrix.
 
 ```
- UL AXI-S in --> ing --+--> che --> wst <------------------+
-   (512 bit)           |            |  ^                    | weights in place
-                       |           gram |                   |
-                       |            |  (children)           |
-                       |            v                       |
-                       |           inv (root) --> wgen -----+
-                       |                           |
-                       +--> input FIFO ---------> mac --> post --> UL AXI-S out
-                                                                    (512 bit)
+ UL AXI-S in --> ing --+--> che --> wst <-------------------------+
+   (512 bit)           |            |  ^                           | weights in place
+                       |           gram <--- link (dn0, dn1) <---- children's Gram
+                       |            |  \---> link (up) ----------> parent (off the root)
+                       |            v                              |
+                       |           inv (root) ---> wgen -----------+
+                       |             |      link (up) inverse ---> wgen (off the root)
+                       |             +---> link (dn0, dn1) ------> children
+                       |
+                       +--> input FIFO ---------> mac --> post --> UL AXI-S out (root)
+                                                  ^  |      \---> link (up) partials
+ DL AXI-S in (root) --> dl -----------------------+  +--> dl --> DL AXI-S out
+                         \--> link (dn0, dn1) layer frames
  APB <--> seq (registers, schedule, pilot table, commit, errors, counters)
 ```
 
+## Features
+
+- Uplink: input framing and gain alignment, least-squares estimation with
+  length-2 or length-4 covers, noise from the exact residual, the Gram matrix
+  on 136 complex MACs, LDL^H inversion with per-row exponents, MMSE or ZF
+  weights formed on the array, detection at one RE every NKR_ANTENNAS/16
+  cycles, bias removal, block exponent, per-bundle noise and per-layer SINR.
+- Downlink: layer intake with per-layer normalization, precoding with the
+  transposed detector weights, per-antenna calibration, saturation counted.
+- Tree of up to four chips: exact partial sums up, one inversion at the root,
+  CRC-32 frames, two virtual channels with their own credits, go-back-N
+  replay and reset epochs on every tree port.
+- Layer count, PRB range, bundle size and MMSE/ZF mode shadowed and committed
+  at an armed frame and slot.
+- Build parameters NKR_ANTENNAS (16, 32, 64, 128), NKR_LAYERS (4, 8, 16) and
+  NKR_PRBS.
+
 ## Status
 
-This release runs the units of the one-chip uplink as separate blocks with
-their own tests and joins them in `rtl/nkr_top.v`. What each part does and what
-it does not yet do is listed below and in `doc/known_issues.rst`.
+The state of each part is given below. What does not yet work is listed in
+`doc/known_issues.rst`.
 
 | part | state |
 | --- | --- |
-| ing, che, wst, gram, inv, wgen, mac, post, seq | built, unit tests pass (`make test`) |
-| one-chip uplink end to end | runs in `nkr_top`; `uc1_short`, `regs` and the 16-antenna sweep pass, and other top-level tests fail on some seeds as listed in `doc/known_issues.rst` |
-| tree port (link), downlink (dl) | not built, their top-level ports are held idle |
+| ing, che, wst, gram, inv, wgen, mac, post, seq, link, dl | built, unit tests pass (`make test`) |
+| one-chip uplink | every top-level test passes bit for bit against the model, at one RE every four cycles |
+| tree of two and four chips | link wired in `nkr_top`; 16-antenna trees of two and four chips and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors; a child that drops a pilot is a known failure |
+| downlink | dl built, unit-tested and wired in `nkr_top`; no top-level downlink test against a model yet |
 
 ## Documents
 
 | document | content |
 | --- | --- |
-| `doc/interface.rst` | ports, stream formats, registers, reset, colliding requests |
+| `doc/interface.rst` | ports, stream formats, registers, tree roles, reset, colliding requests |
 | `doc/architecture.rst` | units, bit-exact arithmetic, interfaces, budgets, timing probes |
 | `doc/numerics.rst` | the inverter's algorithm and the numerics study |
-| `doc/tree_port.rst` | tree port protocol and its Murphi models |
+| `doc/tree_port.rst` | tree port protocol, its Murphi models and the link unit |
 | `doc/design_review.rst` | review findings and what covers each |
-| `doc/verification.rst` | reference model and top-level testbench |
-| `doc/known_issues.rst` | failing tests, missed targets and missing features |
+| `doc/verification.rst` | reference model, testbench, tests and their figures |
+| `doc/known_issues.rst` | failing tests, missed targets, missing features and weaknesses |
 | `sw/nkr_regs.h` | register header for software |
 
 ## Build and test
@@ -53,35 +75,80 @@ for synthesis.
 
 | command | what it does |
 | --- | --- |
-| `make test` | unit and top-level tests on fixed seeds, ends with `N passed, N failed` |
+| `make test` | unit tests and top-level tests on fixed seeds, each top-level build compiled once; ends with `N passed, N failed` |
+| `make test-<name>` | one unit or top-level test on its builds and seeds |
 | `make lint` | Verilator -Wall and slang on the builds 64/16, 16/4 and 32/8 |
 | `make elab` | Yosys elaboration check: no latch, loop, undriven or multiply driven net |
-| `make model` | Murphi models of the tree port and the weight store (outside CI, about 10 min) |
-| `make numerics` | inverter numerics study and model cross-check (outside CI, about 12 min) |
-| `make accept` | full use case 1 acceptance run (outside CI, not yet run) |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test |
+| `make accept` | full-size acceptance runs (outside CI) |
+| `make formal` | SymbiYosys proofs of the link and the weight store (outside CI, about 40 min) |
+| `make model` | Murphi models of the tree port and the weight store (outside CI) |
+| `make numerics` | inverter numerics study and model cross-check (outside CI) |
+| `make synth` | ASAP7 synthesis and timing, unit by unit (outside CI) |
 | `make synth-probe` | ASAP7 timing of the array arithmetic (outside CI) |
-| `make synth` | ASAP7 synthesis of the full design (outside CI, not yet run) |
 
 CI runs `.ci/run`, which installs its Debian packages and runs `make lint`,
-`make test` and `make elab`.
+`make test`, `make elab` and `make mutants`. On this 8-core machine it took about 18 minutes (lint 33 s, test 835 s, elab
+40 s, mutants 134 s, plus the package step) with a synthesis run and an
+acceptance run going on beside it, which is above the ten-minute aim.
 
 ## Measured results
 
-| figure | value | make target |
-| --- | --- | --- |
-| complex 18x18 MAC, four-multiply stage, slow corner | 1,412 ps of 2,035 ps | `make synth-probe` |
-| che, last pilot beat to last estimate row | 46 cycles (budget 64) | `make test-che` |
-| gram, last row to last Gram beat | 67 cycles (budget 80) | `make test-gram` |
-| wgen, last inverse beat to weights valid | 78 cycles at 64 antennas (budget 100) | `make test-wgen` |
-| mac, last input beat to detector result | 34 cycles at 64 antennas | `make test-mac` |
-| post, detector result to UL output | 18 cycles | `make test-post` |
-| inv, bundle accept interval and latency at 16 layers | 77 cycles (budget 80), 268 cycles (budget 300) | `make test-inv` |
-| top level, bias-free output error, reduced use case 1 run | -61.1 dB (target below -45 dB) | `make test-uc1_short` |
-| top level, SINR error | 0.002 dB (target 0.2 dB) | `make test-uc1_short` |
-| top level, weights ready, measured from `che_done` by bisecting CFG_BTO | 492 cycles, about 1.1 us from the last pilot RE (target 2 us) | `make test-uc1_short` |
-| top level, RE latency | 63 cycles, 128 ns (target 1.5 us) | `make test-uc1_short` |
-| inverter numerics, worst error up to 30 dB condition | -51.5 dB | `make numerics` |
+The figures below are the worst of each run. The targets are those of the
+requirements.
 
-Place and route has not been run. Because one complex MAC costs about 9,500
-cells, the full design holds about 3.5 million cells, so layout will use
-reduced sizes or single units.
+| figure | value | target | make target |
+| --- | --- | --- | --- |
+| one chip, weights ready after the last beat of a bundle's last pilot RE, worst of 2,176 bundles | 610 cycles (1.24 us) | 2 us | `make accept` (uc1_full) |
+| one chip, RE latency from the last input beat | 64 cycles (130 ns) | 1.5 us | `make accept` (uc1_full) |
+| one chip, bias-free output error against double-precision MMSE or ZF | -54.4 dB | below -45 dB | `make accept` (uc1_full) |
+| one chip, SINR error up to 30 dB | 0.032 dB | 0.2 dB | `make accept` (uc1_full) |
+| one chip, input stall cycles at one RE every four cycles | 0 | 0 | `make accept` (uc1_full) |
+| output and SINR error from -6 to -42 dBFS, K = 1 and 16, up to 30 dB condition number, 12 PRBs a point | -52.5 dB, 0.034 dB | below -45 dB, 0.2 dB | `make test-accuracy` |
+| the same at 100 PRBs a point | -54.0 dB, 0.034 dB | below -45 dB, 0.2 dB | `make accept` (accuracy_full) |
+| two 16-antenna chips, weights ready and RE latency | 414 cycles (842 ns), 164 cycles (334 ns) | 2 us, 2.5 us | `make test-tree_pair` |
+| four 16-antenna chips in a tree of depth two, weights ready, RE latency, output error, SINR error | 582 cycles (1.18 us), 280 cycles (570 ns), -65.6 dB, 0.012 dB | 2 us, 2.5 us, -45 dB, 0.2 dB | `make test-tree_quad` |
+| four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 582 cycles (1.18 us), 531 cycles (1.08 us), outputs bit-exact | reported | `make test-tree_crc` |
+| two 64-antenna chips against one 128-antenna chip | equal digests of every output bit, both bit-exact to the model | bit identity | `make test-tree_identity` |
+| MMSE near-singularity at the reset threshold 64.0 sigma^2, identical-user bundles flagged and use case 1 bundles flagged falsely | 9,840 of 9,840 and 0 of 9,864 | every identical-user bundle | `nkr_model_check mmth` (doc/verification.rst, section 3) |
+| tree port, detector frames at five REs a 16-beat frame over a 49-cycle hop | 0.800 beats a cycle taken, no credit stall | line rate | `make test-link` |
+| tree port, latency added by one corrupted frame | about 135 cycles | reported | `make test-link` |
+| inv, bundle accept interval and latency at 16 layers | 77 and 268 cycles | 80 and 300 cycles | `make test-inv` |
+| downlink throughput with the array free, 64 antennas | 5.0 to 5.2 cycles an RE | 4 cycles (known issue) | `make test-dl` |
+| longest APB transfer out of reset | 66.6 ns | 10 pclk + 24 clk | `make accept` (uc1_full) |
+| complex 18x18 MAC, four-multiply stage, slow corner | 1,412 ps | 2,035 ps | `make synth-probe` |
+
+The use case 2 leakage (below -40 dB) and the four-chip figures at 64
+antennas a chip are not measured yet (`doc/known_issues.rst`).
+
+## Synthesis
+
+The whole design at full size holds about 3.5 million cells and does not fit
+one run on the 24 GB machine, so `make synth` synthesizes each unit on its own
+at 64 antennas and 273 PRBs, from one configuration and one SDC, and times it
+at the slow corner with ideal clocks and the port budgets of `syn/nkr.sdc`.
+Slack is the worst setup slack after gate sizing and before placement.
+
+| unit | size run | cells | area, um^2 | worst setup slack, ps | RTL |
+| --- | --- | --- | --- | --- | --- |
+| ing | full size | 109,389 | 17,144 | +423 | before this release's changes |
+| seq | full size | 18,003 | 2,468 | +320 | before this release's changes |
+| post | full size | 263,734 | 56,914 | +139 | this release |
+| wgen | full size | 131,538 | 38,462 | +202 | before this release's changes |
+| wst | full size | 152,271 | 264,828 | -343 at the grant ports, -30 register to register | before this release's changes |
+| che | full size | 1,130,150 | 173,813 | -412 | before this release's changes |
+| gram | 8 layers (36 complex MACs) | 357,005 | 49,770 | +634 | this release |
+| inv | full size | not finished | | | |
+| mac | not run | | | | |
+
+wst's grants are combinational from the requests, so they fail the
+half-period port budget although the whole request-to-grant loop through
+wgen and wst measures 812 ps, and its register-to-register path passes with
+709 ps once the two wide nets are buffered. che's failing paths (multi-operand
+adds, 26 x 26 squares, the estimate multiply) have since been split over more
+stages, but che has not been synthesized again since. mac at 4 layers went past 12 GB of memory and was stopped,
+and inv did not finish within the time given to it. Hold at the fast corner
+with ideal clocks was between -9 and +8 ps on every unit run, before any hold
+repair.
+
+No layout has been run (`make pnr` is not written).
