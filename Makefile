@@ -120,6 +120,7 @@ export NKR_TEST_TIMEOUT = $(TEST_TIMEOUT)
 # change compile only the C++ files that changed.
 export OBJCACHE   := $(notdir $(shell command -v ccache))
 export CCACHE_DIR := $(abspath $(BUILD_DIR))/ccache
+export CCACHE_MAXSIZE := 2G
 
 summarize = awk '{ count[$$1]++ } \
   $$1 == "FAIL" || $$1 == "XFAIL" || $$1 == "XPASS" { print } \
