@@ -309,6 +309,7 @@ module nkr_top #(
   wire                              mac_dl_ld_done;
   wire [              NKR_LD_W-1:0] mac_dl_ld_status;
   wire                              mac_dl_lost;
+  wire                              mac_dl_lost_set;
   // dl
   wire                              dl_pin_bind_valid;
   wire                              dl_pin_bind_ctx;
@@ -322,6 +323,7 @@ module nkr_top #(
   wire [             NKR_GEN_W-1:0] dl_mac_ld_gen;
   wire [          NKR_BUNDLE_W-1:0] dl_mac_ld_bundle;
   wire                              dl_mac_free;
+  wire                              dl_mac_free_set;
   wire                              dl_mac_valid;
   wire [        NKR_BEAT_IDX_W-1:0] dl_mac_beat;
   wire                              dl_mac_set;
@@ -441,8 +443,7 @@ module nkr_top #(
                                  dl_cnt | lnk_cnt;
 
   // Outputs that no unit takes yet
-  wire unused_outputs = ^{che_alloc_first, dl_sat_inc, ld0_retire_slot, mac_re_gen, mac_re_bundle,
-                          lnk_state, lnk_stale_epoch};
+  wire unused_outputs = ^{che_alloc_first, ld0_retire_slot, mac_re_gen, mac_re_bundle, lnk_state};
 
   // Uplink input is ignored until software enables it
   wire ing_ul_valid = ul_in_tvalid && cfg_ul_en;
@@ -487,11 +488,13 @@ module nkr_top #(
       .top_err           (top_err),
       .top_cnt           (top_cnt),
       .ing_sat_inc       (ing_sat_inc),
+      .dl_sat_inc        (dl_sat_inc),
       .ing_pwr_valid     (ing_pwr_valid),
       .ing_pwr_tag       (ing_pwr_tag),
       .ing_pwr_sum       (ing_pwr_sum),
       .ing_pwr_count     (ing_pwr_count),
       .lnk_link_up       (lnk_link_up),
+      .lnk_stale_epoch   (lnk_stale_epoch),
       .seq_pil_req       (seq_pil_req),
       .seq_pil_we        (seq_pil_we),
       .seq_pil_addr      (seq_pil_addr),
@@ -926,7 +929,9 @@ module nkr_top #(
       .mac_dl_ld_done     (mac_dl_ld_done),
       .mac_dl_ld_status   (mac_dl_ld_status),
       .mac_dl_lost        (mac_dl_lost),
+      .mac_dl_lost_set    (mac_dl_lost_set),
       .dl_mac_free        (dl_mac_free),
+      .dl_mac_free_set    (dl_mac_free_set),
       .dl_mac_valid       (dl_mac_valid),
       .mac_dl_ready       (mac_dl_ready),
       .dl_mac_beat        (dl_mac_beat),
@@ -994,7 +999,9 @@ module nkr_top #(
       .mac_dl_ld_status    (mac_dl_ld_status),
       .wgen_dl_meta        (wgen_dl_meta),
       .mac_dl_lost         (mac_dl_lost),
+      .mac_dl_lost_set     (mac_dl_lost_set),
       .dl_mac_free         (dl_mac_free),
+      .dl_mac_free_set     (dl_mac_free_set),
       .dl_mac_valid        (dl_mac_valid),
       .mac_dl_ready        (mac_dl_ready),
       .dl_mac_beat         (dl_mac_beat),

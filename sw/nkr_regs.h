@@ -36,6 +36,7 @@
 #define NKR_REG_ACTIVE_OFS     0x0100u /* RO copy of CFG_LAYERS to CFG_MTO */
 #define NKR_REG_SCHED_BASE     0x0400u /* RW, slot s at +4s */
 #define NKR_REG_SAT_BASE       0x0800u /* RC, antenna a at +4a */
+#define NKR_REG_DL_SAT_BASE    0x0C00u /* RC, antenna a at +4a */
 #define NKR_REG_PILOT_BASE     0x4000u /* RW, subcarrier k at +4k */
 #define NKR_REG_CAL_BASE       0x8000u /* RW, antenna a at +4a */
 
@@ -43,6 +44,7 @@
 #define NKR_REG_ACTIVE(reg)    ((reg) + NKR_REG_ACTIVE_OFS)
 #define NKR_REG_SCHED(s)       (NKR_REG_SCHED_BASE + 4u * (unsigned)(s))
 #define NKR_REG_SAT(a)         (NKR_REG_SAT_BASE + 4u * (unsigned)(a))
+#define NKR_REG_DL_SAT(a)      (NKR_REG_DL_SAT_BASE + 4u * (unsigned)(a))
 #define NKR_REG_PILOT(k)       (NKR_REG_PILOT_BASE + 4u * (unsigned)(k))
 #define NKR_REG_CAL(a)         (NKR_REG_CAL_BASE + 4u * (unsigned)(a))
 
@@ -50,7 +52,7 @@
 #define NKR_SLOTS              20u
 #define NKR_SYMBOLS            14u
 #define NKR_PILOT_ENTRIES      4096u
-#define NKR_CNT_COUNT          16u
+#define NKR_CNT_COUNT          17u
 
 /* --------------------------------------------------------------------------
  * Fields
@@ -136,7 +138,7 @@
 #define NKR_CLASS_PILOT            2u
 #define NKR_CLASS_DL               3u
 
-/* SAT */
+/* SAT and DL_SAT */
 #define NKR_SAT_MASK               0x0000FFFFu
 
 /* PILOT, Q1.14 */
@@ -172,7 +174,8 @@
 #define NKR_ERR_CFG_MISM           21u
 #define NKR_ERR_CFG_LATE           22u /* COMMIT named the slot in progress */
 #define NKR_ERR_PILOT_UNSET        23u /* pilot entry unwritten since reset */
-#define NKR_ERR_MASK               0x00FFFFFFu
+#define NKR_ERR_STALE_EPOCH        24u /* tree frame of another link session */
+#define NKR_ERR_MASK               0x01FFFFFFu
 #define NKR_ERR_BIT(e)             (1u << (e))
 
 /* --------------------------------------------------------------------------
@@ -194,6 +197,7 @@
 #define NKR_CNT_FRAMING            13u
 #define NKR_CNT_FIFO_OVF           14u
 #define NKR_CNT_DL_SAT             15u
+#define NKR_CNT_STALE_EPOCH        16u
 
 /* --------------------------------------------------------------------------
  * Reset values of the configuration sets

@@ -56,7 +56,9 @@ module nkr_dl #(
     input  [                   NKR_LD_W-1:0] mac_dl_ld_status,
     input  [                 NKR_META_W-1:0] wgen_dl_meta,
     input                                    mac_dl_lost,
+    input                                    mac_dl_lost_set,
     output                                   dl_mac_free,
+    output                                   dl_mac_free_set,
     output                                   dl_mac_valid,
     input                                    mac_dl_ready,
     output [             NKR_BEAT_IDX_W-1:0] dl_mac_beat,
@@ -105,6 +107,7 @@ module nkr_dl #(
   wire [      NKR_K_W-1:0] dl_rec_layers;
   wire                     dl_in_accept;
   wire                     dl_in_no_weights;
+  wire                     dl_in_bad_frame;
 
   nkr_dl_in #(
       .NKR_ANTENNAS(NKR_ANTENNAS),
@@ -156,7 +159,8 @@ module nkr_dl #(
       .dl_rec_bundle       (dl_rec_bundle),
       .dl_rec_layers       (dl_rec_layers),
       .dl_in_accept        (dl_in_accept),
-      .dl_in_no_weights    (dl_in_no_weights)
+      .dl_in_no_weights    (dl_in_no_weights),
+      .dl_in_bad_frame     (dl_in_bad_frame)
   );
 
   // ==========================================================================
@@ -193,7 +197,9 @@ module nkr_dl #(
       .mac_dl_ld_status    (mac_dl_ld_status),
       .wgen_dl_meta        (wgen_dl_meta),
       .mac_dl_lost         (mac_dl_lost),
+      .mac_dl_lost_set     (mac_dl_lost_set),
       .dl_mac_free         (dl_mac_free),
+      .dl_mac_free_set     (dl_mac_free_set),
       .dl_pin_unpin_valid  (dl_pin_unpin_valid),
       .dl_pin_unpin_ctx    (dl_pin_unpin_ctx),
       .dl_pin_unpin_bundle (dl_pin_unpin_bundle),
@@ -258,7 +264,7 @@ module nkr_dl #(
     dl_err_d[NKR_ERR_DL_SAT]     = dl_sat_beat;
     dl_err_d[NKR_ERR_NO_WEIGHTS] = dl_in_no_weights;
     dl_err_d[NKR_ERR_GEN_MISM]   = dl_re_out_flags[DL_FL_GEN_MISM];
-    dl_err_d[NKR_ERR_FRAMING]    = dl_re_out_flags[DL_FL_FRAMING];
+    dl_err_d[NKR_ERR_FRAMING]    = dl_re_out_flags[DL_FL_FRAMING] || dl_in_bad_frame;
     dl_cnt_d                     = {NKR_CNT_W{1'b0}};
     dl_cnt_d[NKR_CNT_DL_RE_IN]   = dl_in_accept;
     dl_cnt_d[NKR_CNT_DL_RE_OUT]  = dl_re_out;

@@ -52,7 +52,8 @@ module nkr_dl_in #(
     output     [    NKR_BUNDLE_W-1:0] dl_rec_bundle,
     output     [         NKR_K_W-1:0] dl_rec_layers,
     output                            dl_in_accept,
-    output                            dl_in_no_weights
+    output                            dl_in_no_weights,
+    output                            dl_in_bad_frame
 );
 
   `include "nkr_defs.vh"
@@ -158,22 +159,35 @@ module nkr_dl_in #(
 
   // Frame assembly
   reg  [           1:0] dl_fr_beat_q;
+  reg                   dl_fr_skip_q;
   reg  [DLF_USED_W-1:0] dl_fr_head_q;
   reg  [    HALF_W-1:0] dl_fr_low_q;
 
-  wire                  dl_fr_final = dl_fr_beat_q == 2'd2;
+  wire                  dl_fr_final = dl_fr_beat_q == 2'd2 && !dl_fr_skip_q;
   wire                  dl_lnk_on = dl_up_q && cfg_dl_en && !cfg_root;
 
   assign dl_up_dl_ready = dl_lnk_on && (!dl_fr_final || dl_r0_free);
 
+  // A frame that is not exactly three beats long is dropped whole. A link
+  // flush ends a cut packet with its last flag, so the next frame is aligned.
   wire dl_lnk_fire = lnk_up_dl_valid && dl_up_dl_ready;
-  wire dl_lnk_re = dl_lnk_fire && dl_fr_final;
+  wire dl_lnk_re = dl_lnk_fire && dl_fr_final && lnk_up_dl_last;
+  wire dl_fr_short = dl_lnk_fire && !dl_fr_skip_q && !dl_fr_final && lnk_up_dl_last;
+  wire dl_fr_long = dl_lnk_fire && dl_fr_final && !lnk_up_dl_last;
+
+  assign dl_in_bad_frame = dl_fr_short || dl_fr_long;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dl_fr_beat_q <= 2'd0;
+      dl_fr_skip_q <= 1'b0;
     end else if (dl_lnk_fire) begin
-      dl_fr_beat_q <= (dl_fr_final || lnk_up_dl_last) ? 2'd0 : dl_fr_beat_q + 2'd1;
+      dl_fr_beat_q <= (dl_fr_final || dl_fr_skip_q || lnk_up_dl_last) ? 2'd0 : dl_fr_beat_q + 2'd1;
+      if (dl_fr_long) begin
+        dl_fr_skip_q <= 1'b1;
+      end else if (lnk_up_dl_last) begin
+        dl_fr_skip_q <= 1'b0;
+      end
     end
   end
 

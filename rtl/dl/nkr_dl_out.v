@@ -204,7 +204,8 @@ module nkr_dl_out #(
   // ==========================================================================
   // Output FIFO
   // ==========================================================================
-  wire                         dl_sat = |dl_lane_sat;
+  // SAT arrives set on the beats of an RE with a clamped layer symbol
+  wire                         dl_sat = |dl_lane_sat || dl_c3_user_q[NKR_DOUT_FLAG_LSB+DL_FL_SAT];
   wire                         dl_c3_last = dl_c3_beat_q == BEAT_LAST;
   reg  [NKR_DL_OUT_USER_W-1:0] dl_c3_tuser;
 

@@ -213,12 +213,13 @@ localparam NKR_ERR_COMMIT     = 20;   // event, not an error
 localparam NKR_ERR_CFG_MISM   = 21;
 localparam NKR_ERR_CFG_LATE   = 22;   // COMMIT named the slot in progress
 localparam NKR_ERR_PILOT_UNSET = 23;  // pilot entry not written since reset
-localparam NKR_ERR_USED       = 24;
+localparam NKR_ERR_STALE_EPOCH = 24;  // tree frame of another link session
+localparam NKR_ERR_USED       = 25;
 
 // ----------------------------------------------------------------------------
 // Event counters (one source unit each)
 // ----------------------------------------------------------------------------
-localparam NKR_CNT_W          = 16;   // number of counters
+localparam NKR_CNT_W          = 16;   // counter pulses from the units
 localparam NKR_CNT_UL_RE_IN   = 0;
 localparam NKR_CNT_UL_RE_OUT  = 1;
 localparam NKR_CNT_UL_RE_FLAG = 2;
@@ -235,6 +236,8 @@ localparam NKR_CNT_DL_RE_OUT  = 12;
 localparam NKR_CNT_FRAMING    = 13;
 localparam NKR_CNT_FIFO_OVF   = 14;
 localparam NKR_CNT_DL_SAT     = 15;
+localparam NKR_CNT_STALE_EPOCH = 16;  // counted in seq from lnk_stale_epoch
+localparam NKR_CNT_REGS       = 17;   // number of counter registers
 
 // ----------------------------------------------------------------------------
 // APB register map (byte addresses)
@@ -267,6 +270,7 @@ localparam NKR_REG_CNT_BASE   = 16'h0080;  // RO, counter n at +4n
 localparam NKR_REG_ACTIVE_OFS = 16'h0100;  // RO copy of the active set
 localparam NKR_REG_SCHED_BASE = 16'h0400;  // slot s at +4s, s < 20
 localparam NKR_REG_SAT_BASE   = 16'h0800;  // antenna a at +4a
+localparam NKR_REG_DL_SAT_BASE = 16'h0C00; // antenna a at +4a
 localparam NKR_REG_PILOT_BASE = 16'h4000;  // subcarrier k at +4k
 localparam NKR_REG_CAL_BASE   = 16'h8000;  // antenna a at +4a
 localparam NKR_ID_VALUE       = 32'h4E4B_5231;

@@ -46,7 +46,9 @@ module nkr_mac_front #(
     output reg mac_dl_ld_done,
     output reg [NKR_LD_W-1:0] mac_dl_ld_status,
     output reg mac_dl_lost,
+    output reg mac_dl_lost_set,
     input dl_mac_free,
+    input dl_mac_free_set,
     input dl_mac_valid,
     output mac_dl_ready,
     input [NKR_BEAT_IDX_W-1:0] dl_mac_beat,
@@ -174,6 +176,8 @@ module nkr_mac_front #(
       mac_key_valid_q <= 1'b1;
       mac_key_q       <= mac_re_key;
       mac_run_q       <= mac_re_run;
+    end else if (mac_idle_free) begin
+      mac_key_valid_q <= 1'b0;
     end
   end
 
@@ -297,22 +301,88 @@ module nkr_mac_front #(
   // --------------------------------------------------------------------------
   // Downlink loads
   // --------------------------------------------------------------------------
-  // The downlink holds at most one set and asks for it only while no uplink
-  // load waits. Of two free sets it takes the one the next uplink run will
-  // not need.
-  wire mac_dl_pick = mac_state_q[mac_run_q[0]] == SET_FREE ? mac_run_q[0] : !mac_run_q[0];
-  wire mac_dl_can = mac_state_q[mac_dl_pick] == SET_FREE && !mac_load_rd_valid
-      && mac_dl_own_q == 2'b00;
-  wire mac_dl_take = dl_mac_ld_valid && mac_dl_can && wgen_mac_dl_ready;
+  // The downlink holds up to two sets, loads one at a time and asks only
+  // while no uplink load waits. Holding no set it takes the one the next
+  // uplink run will not need, holding one it takes the other.
+  wire mac_dl_loading = (mac_dl_own_q[0] && mac_state_q[0] == SET_LOADING)
+      || (mac_dl_own_q[1] && mac_state_q[1] == SET_LOADING);
+  wire mac_dl_pick = mac_dl_own_q[0] ? 1'b1 : mac_dl_own_q[1] ? 1'b0
+      : (mac_state_q[mac_run_q[0]] == SET_FREE ? mac_run_q[0] : !mac_run_q[0]);
+  wire mac_dl_can = mac_state_q[mac_dl_pick] == SET_FREE && !mac_dl_own_q[mac_dl_pick]
+      && !mac_load_rd_valid && !mac_dl_loading;
+  wire mac_dl_take = dl_mac_ld_valid && mac_dl_can;
   wire mac_dl_done_ok = wgen_mac_dl_status == NKR_LD_OK;
-  wire mac_dl_free_set = mac_dl_own_q[1];
+  wire mac_dl_free_set = dl_mac_free_set;
 
-  assign mac_dl_ld_ready    = mac_dl_can && wgen_mac_dl_ready;
-  assign mac_dl_ld_set      = mac_dl_pick;
-  assign mac_wgen_dl_valid  = dl_mac_ld_valid && mac_dl_can;
-  assign mac_wgen_dl_gen    = dl_mac_ld_gen;
-  assign mac_wgen_dl_bundle = dl_mac_ld_bundle;
-  assign mac_wgen_dl_set    = mac_dl_pick;
+  assign mac_dl_ld_ready = mac_dl_can;
+  assign mac_dl_ld_set   = mac_dl_pick;
+
+  // Request slice towards wgen. It keeps both handshakes off a path through
+  // mac, and it is never full when a load is taken, because the set stays
+  // LOADING from the take to the loader's done.
+  reg                    mac_dl_req_q;
+  reg [   NKR_GEN_W-1:0] mac_dl_req_gen_q;
+  reg [NKR_BUNDLE_W-1:0] mac_dl_req_bundle_q;
+  reg                    mac_dl_req_set_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_dl_req_q <= 1'b0;
+    end else if (mac_dl_take) begin
+      mac_dl_req_q <= 1'b1;
+    end else if (wgen_mac_dl_ready) begin
+      mac_dl_req_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mac_dl_take) begin
+      mac_dl_req_gen_q    <= dl_mac_ld_gen;
+      mac_dl_req_bundle_q <= dl_mac_ld_bundle;
+      mac_dl_req_set_q    <= mac_dl_pick;
+    end
+  end
+
+  assign mac_wgen_dl_valid  = mac_dl_req_q;
+  assign mac_wgen_dl_gen    = mac_dl_req_gen_q;
+  assign mac_wgen_dl_bundle = mac_dl_req_bundle_q;
+  assign mac_wgen_dl_set    = mac_dl_req_set_q;
+
+  // --------------------------------------------------------------------------
+  // Idle uplink set
+  // --------------------------------------------------------------------------
+  // The newest uplink run keeps its set until the next run's first RE leaves
+  // the array. While the downlink asks for a load and no uplink RE has been
+  // seen for IDLE_CYCLES, that set is freed and the run closed, so the next
+  // uplink RE of the same bundle opens a new run and loads again.
+  localparam IDLE_W = 4;
+  localparam [IDLE_W-1:0] IDLE_CYCLES = 4'd8;
+  localparam [IDLE_W-1:0] IDLE_ONE = 1;
+
+  reg [IDLE_W-1:0] mac_idle_q;
+  reg mac_in_mid_q;
+
+  wire mac_ul_busy = mac_in_fire || mac_in_mid_q || mac_side_rd_valid || mac_load_rd_valid;
+  wire mac_idle_set = mac_run_q[0];
+  wire mac_idle_free = mac_idle_q == IDLE_CYCLES && !mac_ul_busy && dl_mac_ld_valid
+      && mac_key_valid_q && mac_state_q[mac_idle_set] == SET_READY
+      && !mac_dl_own_q[mac_idle_set] && mac_owner_q[mac_idle_set] == mac_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_idle_q   <= {IDLE_W{1'b0}};
+      mac_in_mid_q <= 1'b0;
+    end else begin
+      if (mac_in_fire) begin
+        mac_in_mid_q <= !ing_dat_last;
+      end
+      if (mac_ul_busy) begin
+        mac_idle_q <= {IDLE_W{1'b0}};
+      end else if (mac_idle_q != IDLE_CYCLES) begin
+        mac_idle_q <= mac_idle_q + IDLE_ONE;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Set state updates
@@ -331,9 +401,13 @@ module nkr_mac_front #(
       mac_dl_ld_done   <= 1'b0;
       mac_dl_ld_status <= NKR_LD_OK;
       mac_dl_lost      <= 1'b0;
+      mac_dl_lost_set  <= 1'b0;
     end else begin
       mac_dl_ld_done <= wgen_mac_dl_done;
       mac_dl_lost    <= mac_load_steals;
+      if (mac_load_steals) begin
+        mac_dl_lost_set <= mac_load_set;
+      end
       if (wgen_mac_dl_done) begin
         mac_dl_ld_status <= wgen_mac_dl_status;
       end
@@ -354,6 +428,9 @@ module nkr_mac_front #(
           && mac_owner_q[mac_release_set] == mac_release_owner) begin
         mac_state_q[mac_release_set] <= SET_FREE;
       end
+      if (mac_idle_free) begin
+        mac_state_q[mac_idle_set] <= SET_FREE;
+      end
 
       // Downlink, which never meets an uplink update of the same set
       if (mac_dl_take) begin
@@ -365,7 +442,7 @@ module nkr_mac_front #(
         mac_state_q[wgen_mac_dl_set]  <= mac_dl_done_ok ? SET_READY : SET_FREE;
         mac_dl_own_q[wgen_mac_dl_set] <= mac_dl_done_ok;
       end
-      if (dl_mac_free && mac_dl_own_q != 2'b00 && mac_state_q[mac_dl_free_set] == SET_READY
+      if (dl_mac_free && mac_dl_own_q[mac_dl_free_set] && mac_state_q[mac_dl_free_set] == SET_READY
           && !(mac_load_pop && mac_load_set == mac_dl_free_set)) begin
         mac_state_q[mac_dl_free_set]  <= SET_FREE;
         mac_dl_own_q[mac_dl_free_set] <= 1'b0;

@@ -47,11 +47,13 @@ module nkr_seq #(
     input [NKR_ERR_W-1:0] top_err,
     input [NKR_CNT_W-1:0] top_cnt,
     input [NKR_ANTENNAS-1:0] ing_sat_inc,
+    input [NKR_ANTENNAS-1:0] dl_sat_inc,
     input ing_pwr_valid,
     input [18:0] ing_pwr_tag,
     input [47:0] ing_pwr_sum,
     input [31:0] ing_pwr_count,
     input [3:0] lnk_link_up,
+    input [2:0] lnk_stale_epoch,
     // Pilot table in che
     output seq_pil_req,
     output seq_pil_we,
@@ -221,6 +223,7 @@ module nkr_seq #(
       .top_err         (top_err),
       .top_cnt         (top_cnt),
       .ing_sat_inc     (ing_sat_inc),
+      .dl_sat_inc      (dl_sat_inc),
       .seq_commit_ok   (seq_commit_ok),
       .seq_commit_bad  (seq_commit_bad),
       .seq_commit_late (seq_commit_late),
@@ -230,6 +233,7 @@ module nkr_seq #(
       .ing_pwr_sum     (ing_pwr_sum),
       .ing_pwr_count   (ing_pwr_count),
       .lnk_link_up     (lnk_link_up),
+      .lnk_stale_epoch (lnk_stale_epoch),
       .irq             (irq)
   );
 

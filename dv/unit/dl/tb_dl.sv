@@ -100,7 +100,9 @@ module tb_dl
   logic [              1:0] mac_dl_ld_status;
   logic [       META_W-1:0] wgen_dl_meta;
   logic                     mac_dl_lost;
+  logic                     mac_dl_lost_set;
   logic                     dl_mac_free;
+  logic                     dl_mac_free_set;
   logic                     dl_mac_valid;
   logic                     mac_dl_ready;
   logic [          NBW-1:0] dl_mac_beat;
@@ -177,7 +179,9 @@ module tb_dl
       .mac_dl_ld_status    (mac_dl_ld_status),
       .wgen_dl_meta        (wgen_dl_meta),
       .mac_dl_lost         (mac_dl_lost),
+      .mac_dl_lost_set     (mac_dl_lost_set),
       .dl_mac_free         (dl_mac_free),
+      .dl_mac_free_set     (dl_mac_free_set),
       .dl_mac_valid        (dl_mac_valid),
       .mac_dl_ready        (mac_dl_ready),
       .dl_mac_beat         (dl_mac_beat),
@@ -337,6 +341,9 @@ module tb_dl
   int   bind_ctx_q;
   int   bind_gen_q;
 
+  // A nonzero fixed_p gives bundles of that size over PRBs 0 to 19
+  int fixed_p = 0;
+
   function automatic gen_c make_gen(int bad_percent, bit live);
     gen_c g = new();
     g.id     = next_gen;
@@ -345,6 +352,11 @@ module tb_dl
     g.p      = 1 << rng_range(0, 2);
     g.first  = rng_range(0, 6);
     g.count  = rng_range(2, 14);
+    if (fixed_p != 0) begin
+      g.p     = fixed_p;
+      g.first = 0;
+      g.count = 20;
+    end
     g.nb     = (g.count / g.p > 1) ? g.count / g.p : 1;
     g.live   = live;
     g.snap   = '0;
@@ -502,31 +514,48 @@ module tb_dl
   endfunction
 
   // v_l = sat_18(round(x_l * mant_l / 2^(exp_l - 16))), exact integer rounding
-  function automatic int normalize(int x, logic [23:0] beta);
+  function automatic int normalize(int x, logic [23:0] beta, output bit clamped);
     longint p = longint'(x) * longint'(beta[17:0]);
     int e = int'(beta[23:18]);
     longint v;
-    bit c;
     if (e <= 16) v = p;
     else v = rnd(p, e - 16);
-    return int'(sat18(v, c));
+    return int'(sat18(v, clamped));
   endfunction
+
+  // Lanes clamped in the last expected beat, for the DL_SAT pulses
+  logic [LANES-1:0] lane_sat;
+  int               v_clamps;
+  int               sat_lanes_expected;
+  int               sat_lanes_seen;
+
+  always @(posedge clk) begin
+    if (monitor_on) sat_lanes_seen += $countones(dl_sat_inc);
+  end
 
   // Expected beat b of an RE with coefficient choice per antenna
   function automatic bit expect_beat(dl_re_c r, int b, int coef_re[16], int coef_im[16],
                                      output logic [511:0] data, output bit sat);
     bit zero = r.flags != 8'd0;
-    sat  = 1'b0;
-    data = '0;
+    sat      = 1'b0;
+    data     = '0;
+    lane_sat = '0;
     if (zero) return 1'b1;
     begin
       bundle_c bb = bundles[bundle_key(r.gen, r.bundle)];
       int v_re[16];
       int v_im[16];
+      // A clamped layer symbol sets SAT on every beat of the RE
       for (int l = 0; l < L; l++) begin
         logic [23:0] beta = bb.meta[l*MT_LAYER_W+6+:24];
-        v_re[l] = (l < r.layers) ? normalize(r.x_re[l], beta) : 0;
-        v_im[l] = (l < r.layers) ? normalize(r.x_im[l], beta) : 0;
+        bit c_re;
+        bit c_im;
+        v_re[l] = (l < r.layers) ? normalize(r.x_re[l], beta, c_re) : 0;
+        v_im[l] = (l < r.layers) ? normalize(r.x_im[l], beta, c_im) : 0;
+        if (l < r.layers && (c_re || c_im)) begin
+          sat = 1'b1;
+          v_clamps++;
+        end
       end
       for (int i = 0; i < LANES; i++) begin
         int a = 16 * b + i;
@@ -547,6 +576,7 @@ module tb_dl
         data[32*i+:16]    = 16'(sat16(rnd(z_re, 30), k1));
         data[32*i+16+:16] = 16'(sat16(rnd(z_im, 30), k2));
         sat = sat || k1 || k2;
+        lane_sat[i] = k1 || k2;
       end
     end
     return 1'b1;
@@ -574,10 +604,14 @@ module tb_dl
       if (lnk_up_dl_valid && dl_up_dl_ready) begin
         void'(lnk_q.pop_front());
         lnk_beat++;
-        if (lnk_beat == 3) begin
+        if (lnk_up_dl_last) begin
+          if (lnk_beat == 3) begin
+            exp_q.push_back(replay_q.pop_front());
+            frames_in++;
+          end else begin
+            bad_frames_in++;
+          end
           lnk_beat = 0;
-          exp_q.push_back(replay_q.pop_front());
-          frames_in++;
         end
       end
       if (!(lnk_up_dl_valid && !dl_up_dl_ready)) begin
@@ -614,15 +648,35 @@ module tb_dl
     end
   end
 
-  // One DL symbol, with the outcome the bind and the layout give each RE
+  // Output REs of the throughput phase
+  real    throughput[2];
+  int     out_res;
+  longint out_first_cycle;
+  longint out_last_cycle;
+
+  always @(posedge clk) begin
+    if (monitor_on && dl_out_tvalid && dl_out_tready && dl_out_tlast) begin
+      if (out_res == 0) out_first_cycle = cyc;
+      out_last_cycle = cyc;
+      out_res++;
+    end
+  end
+
+  // One DL symbol, with the outcome the bind and the layout give each RE.
+  // Subcarriers advance by 1 to sc_step_max, and 1 gives a full carrier.
+  int sc_step_max = 3;
+
+  // A symbol starts at subcarrier sc_first when it is not negative
+  int sc_first = -1;
+
   task automatic queue_symbol(int symbol, int res, int far_percent);
-    int sc = rng_range(0, 30);
+    int sc = (sc_first >= 0) ? sc_first - 1 : rng_range(0, 30);
     bit bound = have_newest && gens[newest].live;
     gen_c g = have_newest ? gens[newest] : null;
     for (int k = 0; k < res; k++) begin
       dl_re_c r = new();
       int prb;
-      sc = sc + (rng_chance(far_percent) ? rng_range(8, 40) : rng_range(1, 3));
+      sc = sc + (rng_chance(far_percent) ? rng_range(8, 40) : rng_range(1, sc_step_max));
       if (sc > 4095) sc = 4095;
       r.tag  = {12'(sc), 10'd3, 5'd7, 4'(symbol)};
       r.last = k == res - 1;
@@ -666,6 +720,26 @@ module tb_dl
   int             lnk_percent;
   int             lnk_beat;
   int             frames_in;
+  int             bad_frames_in;
+  int             bad_frames_sent;
+  int             bad_frames_seen;
+
+  always @(posedge clk) begin
+    if (!monitor_on) bad_frames_seen <= 0;
+    else bad_frames_seen <= bad_frames_seen + int'(u_dut.dl_in_bad_frame);
+  end
+
+  // A frame cut by a link flush ends early with its last flag, and a frame
+  // joined to the head of the next one runs long. Both must be dropped whole.
+  task automatic push_bad_frame(bit long_frame);
+    int beats = long_frame ? rng_range(4, 6) : rng_range(1, 2);
+    for (int k = 0; k < beats; k++) begin
+      logic [255:0] data;
+      for (int w = 0; w < 8; w++) data[32*w+:32] = 32'(rng_next());
+      lnk_q.push_back({k == beats - 1, data});
+    end
+    bad_frames_sent++;
+  endtask
 
   always @(posedge clk) begin
     lnk_dn_dl_ready <= rng_chance(dn_percent);
@@ -783,7 +857,9 @@ module tb_dl
       .mac_dl_ld_done     (mac_dl_ld_done),
       .mac_dl_ld_status   (mac_dl_ld_status),
       .mac_dl_lost        (mac_dl_lost),
+      .mac_dl_lost_set    (mac_dl_lost_set),
       .dl_mac_free        (dl_mac_free),
+      .dl_mac_free_set    (dl_mac_free_set),
       .dl_mac_valid       (dl_mac_valid),
       .mac_dl_ready       (mac_dl_ready),
       .dl_mac_beat        (dl_mac_beat),
@@ -824,6 +900,7 @@ module tb_dl
           coef_im[i] = cal_im[16*out_beat+i];
         end
         void'(expect_beat(r, out_beat, coef_re, coef_im, data, sat));
+        sat_lanes_expected += $countones(lane_sat);
         // A coefficient replaced in the last cycles may still be in use
         for (int i = 0; i < LANES; i++) begin
           foreach (cal_hist[16*out_beat+i][h]) begin
@@ -871,6 +948,14 @@ module tb_dl
         end
       end
     end
+  end
+
+  // REs accepted and not yet output in full
+  localparam int HELD_MAX = 22 + 16 / NB;
+  int held_max;
+
+  always @(posedge clk) begin
+    if (monitor_on && exp_q.size() > held_max) held_max = exp_q.size();
   end
 
   // Output stalls must never stall the array, and nothing waits forever
@@ -967,6 +1052,8 @@ module tb_dl
     rng_seed(seed);
     errors             = 0;
     cyc                = 0;
+    held_max           = 0;
+    v_clamps           = 0;
     load_ready_percent = 100;
     load_gap_percent   = 0;
     in_percent         = 100;
@@ -978,6 +1065,8 @@ module tb_dl
     dn_percent         = 100;
     lnk_percent        = 100;
     frames_in          = 0;
+    bad_frames_in      = 0;
+    bad_frames_sent    = 0;
 
     ing_pil_valid      = 1'b0;
     ing_pil_tag        = '0;
@@ -1075,20 +1164,49 @@ module tb_dl
     if (lost_count == 0) error("no downlink set was taken back");
 
     // ------------------------------------------------------------------------
-    // D: throughput with the array free
+    // D: throughput with the array free, 1-PRB and 4-PRB bundles
     // ------------------------------------------------------------------------
-    g = make_gen(0, 1'b1);
-    for (int b = 0; b < g.nb; b++) begin
-      bundles[bundle_key(g.id, b)].status = LD_OK;
-      bundles[bundle_key(g.id, b)].delay  = 0;
+    // A run is loaded while the one before it issues, which keeps line rate
+    // when a run lasts longer than its load, the normalization stages and the
+    // set hand-over (NKR_QUADS + 16 cycles). Shorter runs (1-PRB bundles at
+    // 16 antennas) are held to that bound instead. The REs follow uplink
+    // traffic, so the idle uplink run must give up its set.
+    out_percent = 100;
+    sc_step_max = 1;
+    foreach (throughput[k]) begin
+      automatic int p = (k == 0) ? 1 : 4;
+      automatic real bound = real'(NB);
+      fixed_p = p;
+      g = make_gen(0, 1'b1);
+      fixed_p = 0;
+      for (int b = 0; b < g.nb; b++) begin
+        bundles[bundle_key(g.id, b)].status = LD_OK;
+        bundles[bundle_key(g.id, b)].delay  = 0;
+      end
+      complete_pilot(g);
+      sent               = 0;
+      out_res            = 0;
+      sat_lanes_expected = 0;
+      sat_lanes_seen     = 0;
+      // The symbol starts on a bundle boundary, because a short first run
+      // cannot hide the load of the next one
+      sc_first = 0;
+      queue_symbol(13, 200, 0);
+      sc_first = -1;
+      wait_drain(200000, "throughput");
+      if (sat_lanes_seen != sat_lanes_expected || sat_lanes_expected == 0)
+        error($sformatf("%0d antenna saturations pulsed on dl_sat_inc, %0d expected",
+                        sat_lanes_seen, sat_lanes_expected));
+      throughput[k] = real'(out_last_cycle - out_first_cycle) / real'(out_res - 1);
+      if (12 * p * NB < QUADS + 16) bound = real'(QUADS + 16) / 12.0;
+      $display("throughput: %0d REs, %0.2f cycles an RE (P = %0d, line rate %0d, bound %0.2f)",
+               out_res, throughput[k], p, NB, bound);
+      if (out_res != sent || throughput[k] > bound * 1.02)
+        error($sformatf("%0d REs out at %0.2f cycles an RE with the array free", out_res,
+                        throughput[k]));
     end
-    complete_pilot(g);
-    sent = 0;
-    queue_symbol(13, 200, 0);
-    wait_drain(200000, "throughput");
-    $display("throughput: %0d REs accepted in %0d cycles, %0.2f cycles an RE (P = %0d)", sent,
-             last_in_cycle - first_in_cycle,
-             real'(last_in_cycle - first_in_cycle) / real'(sent - 1), g.p);
+    out_percent = 80;
+    sc_step_max = 3;
 
     // ------------------------------------------------------------------------
     // F: the root sends every RE down the tree, with a slow child port
@@ -1121,12 +1239,20 @@ module tb_dl
     lnk_percent = 70;
     out_percent = 70;
     foreach (frame_res[k]) replay_q.push_back(frame_res[k]);
-    foreach (dn_q[k]) lnk_q.push_back(dn_q[k]);
+    foreach (dn_q[k]) begin
+      if (k % 3 == 0 && rng_chance(15)) push_bad_frame(rng_chance(50));
+      lnk_q.push_back(dn_q[k]);
+    end
+    push_bad_frame(1'b0);
     while ((lnk_q.size() != 0 || exp_q.size() != 0) && cyc < 1_900_000) @(posedge clk);
     wait_cycles(20);
     if (frames_in != frame_res.size())
       error($sformatf("%0d of %0d frames taken off the root", frames_in, frame_res.size()));
-    $display("off the root: %0d REs from layer frames", frames_in);
+    if (bad_frames_in != bad_frames_sent || bad_frames_seen != bad_frames_sent)
+      error($sformatf("%0d malformed frames sent, %0d taken, %0d flagged", bad_frames_sent,
+                      bad_frames_in, bad_frames_seen));
+    $display("off the root: %0d REs from layer frames, %0d malformed frames dropped", frames_in,
+             bad_frames_seen);
     cfg_root    = 1'b1;
     out_percent = 80;
 
@@ -1179,9 +1305,10 @@ module tb_dl
         wait_cycles(40);
         @(negedge clk);
       end
+      // PRBs 0 to 19, so that the first RE is in range and needs a load
+      fixed_p = 2;
       g = make_gen(0, 1'b1);
-      g.first       = 0;
-      g.snap[23:15] = 9'd0;
+      fixed_p = 0;
       for (int b = 0; b < g.nb; b++) begin
         bundles[bundle_key(g.id, b)].status = LD_OK;
         bundles[bundle_key(g.id, b)].delay  = 0;
@@ -1227,6 +1354,10 @@ module tb_dl
     $display("total: %0d REs checked, %0d counted in, %0d counted out", res_checked, counted_in,
              counted_out);
     if (counted_in != counted_out) error("DL_RE_IN and DL_RE_OUT differ after draining");
+    $display("held: at most %0d REs accepted and not output (bound %0d), %0d clamped layer symbols",
+             held_max, HELD_MAX, v_clamps);
+    if (held_max > HELD_MAX) error($sformatf("%0d REs held, bound %0d", held_max, HELD_MAX));
+    if (v_clamps == 0) error("no layer symbol was clamped");
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;

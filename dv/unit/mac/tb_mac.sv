@@ -114,7 +114,9 @@ module tb_mac
   logic                     mac_dl_ld_done;
   logic [              1:0] mac_dl_ld_status;
   logic                     mac_dl_lost;
+  logic                     mac_dl_lost_set;
   logic                     dl_mac_free;
+  logic                     dl_mac_free_set;
   logic                     dl_mac_valid;
   logic                     mac_dl_ready;
   logic [          NBW-1:0] dl_mac_beat;
@@ -193,7 +195,9 @@ module tb_mac
       .mac_dl_ld_done     (mac_dl_ld_done),
       .mac_dl_ld_status   (mac_dl_ld_status),
       .mac_dl_lost        (mac_dl_lost),
+      .mac_dl_lost_set    (mac_dl_lost_set),
       .dl_mac_free        (dl_mac_free),
+      .dl_mac_free_set    (dl_mac_free_set),
       .dl_mac_valid       (dl_mac_valid),
       .mac_dl_ready       (mac_dl_ready),
       .dl_mac_beat        (dl_mac_beat),
@@ -318,6 +322,26 @@ module tb_mac
 
   always @(posedge clk) begin
     if (ul_quad_valid && dl_quad_valid) error("both loaders wrote a quad in one cycle");
+  end
+
+  // A downlink load reaches wgen from a register in the cycle after the take,
+  // and no second load is taken while it waits there
+  logic dl_take_q;
+  logic dl_wait_q;
+  int   dl_held_cycles;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_take_q <= 1'b0;
+      dl_wait_q <= 1'b0;
+    end else begin
+      dl_take_q <= dl_mac_ld_valid && mac_dl_ld_ready;
+      dl_wait_q <= mac_wgen_dl_valid && !wgen_mac_dl_ready;
+      if (dl_take_q != (mac_wgen_dl_valid && !dl_wait_q))
+        error("downlink load not forwarded in the cycle after its take");
+      if (mac_wgen_dl_valid && mac_dl_ld_ready) error("downlink load taken while one waits");
+      if (mac_wgen_dl_valid && !wgen_mac_dl_ready) dl_held_cycles++;
+    end
   end
 
   // ==========================================================================
@@ -675,6 +699,9 @@ module tb_mac
   int        dl_checked;
   int        dl_lost;
   int        dl_zero_beats;
+
+  // The model holds one set, the set of its run
+  assign dl_mac_free_set = run_set;
 
   // x_a = sum_l a_la * s_l for the antennas of the beat
   function automatic logic [2*SUM_W*LANES-1:0] model_precode(bundle_c b, dl_beat_c d);
@@ -1045,6 +1072,8 @@ module tb_mac
     $display("precoding: %0d beats checked, %0d zero, %0d columns, %0d with saturation",
              dl_checked, dl_zero_beats, cols_checked, sat_cols);
     if (dl_zero_beats == 0) error("no precoding run met a refused load");
+    $display("precoding: %0d cycles a downlink load waited for wgen", dl_held_cycles);
+    if (dl_held_cycles == 0) error("no downlink load waited for wgen");
     load_ready_percent = 100;
     load_gap_percent   = 0;
     if (sat_cols == 0) error("no saturated weight column was produced");

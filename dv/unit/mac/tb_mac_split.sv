@@ -78,6 +78,7 @@ module tb_mac_split
       logic                       mac_dl_ld_done;
       logic [                1:0] mac_dl_ld_status;
       logic                       mac_dl_lost;
+      logic                       mac_dl_lost_set;
       logic                       mac_dl_valid;
       logic [            NBW-1:0] mac_dl_beat;
       logic [               47:0] mac_dl_user;
@@ -150,7 +151,9 @@ module tb_mac_split
           .mac_dl_ld_done     (mac_dl_ld_done),
           .mac_dl_ld_status   (mac_dl_ld_status),
           .mac_dl_lost        (mac_dl_lost),
+          .mac_dl_lost_set    (mac_dl_lost_set),
           .dl_mac_free        (1'b0),
+          .dl_mac_free_set    (1'b0),
           .dl_mac_valid       (1'b0),
           .mac_dl_ready       (mac_dl_ready),
           .dl_mac_beat        ('0),

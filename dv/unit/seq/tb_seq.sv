@@ -119,11 +119,13 @@ module tb_seq;
   logic [   NKR_ERR_W-1:0] top_err = '0;
   logic [   NKR_CNT_W-1:0] top_cnt = '0;
   logic [NKR_ANTENNAS-1:0] ing_sat_inc = '0;
+  logic [NKR_ANTENNAS-1:0] dl_sat_inc = '0;
   logic                    ing_pwr_valid = 1'b0;
   logic [            18:0] ing_pwr_tag = '0;
   logic [            47:0] ing_pwr_sum = '0;
   logic [            31:0] ing_pwr_count = '0;
   logic [             3:0] lnk_link_up = '0;
+  logic [             2:0] lnk_stale_epoch = '0;
 
   wire                     seq_pil_req;
   wire                     seq_pil_we;
@@ -180,11 +182,13 @@ module tb_seq;
       .top_err           (top_err),
       .top_cnt           (top_cnt),
       .ing_sat_inc       (ing_sat_inc),
+      .dl_sat_inc        (dl_sat_inc),
       .ing_pwr_valid     (ing_pwr_valid),
       .ing_pwr_tag       (ing_pwr_tag),
       .ing_pwr_sum       (ing_pwr_sum),
       .ing_pwr_count     (ing_pwr_count),
       .lnk_link_up       (lnk_link_up),
+      .lnk_stale_epoch   (lnk_stale_epoch),
       .seq_pil_req       (seq_pil_req),
       .seq_pil_we        (seq_pil_we),
       .seq_pil_addr      (seq_pil_addr),
@@ -238,7 +242,7 @@ module tb_seq;
   // Register map model
   // ==========================================================================
   localparam int CFG_REGS = 11;
-  localparam int ERR_BITS = 24;
+  localparam int ERR_BITS = 25;
   localparam bit [31:0] ERR_ALL = (32'd1 << ERR_BITS) - 1;
 
   // Field masks of CFG_LAYERS to CFG_MTO, from the interface datasheet
@@ -269,8 +273,9 @@ module tb_seq;
   bit [27:0] exp_sched[NKR_SLOTS];
   bit [31:0] exp_err;
   bit [31:0] exp_irq_en;
-  longint exp_cnt[NKR_CNT_W];
+  longint exp_cnt[NKR_CNT_REGS];
   int exp_sat[NKR_ANTENNAS];
+  int exp_dl_sat[NKR_ANTENNAS];
   bit [31:0] exp_pilot[4096];
   bit exp_pilot_known[4096];
 
@@ -302,6 +307,7 @@ module tb_seq;
     exp_irq_en = 0;
     foreach (exp_cnt[n]) exp_cnt[n] = 0;
     foreach (exp_sat[a]) exp_sat[a] = 0;
+    foreach (exp_dl_sat[a]) exp_dl_sat[a] = 0;
     foreach (exp_pilot_known[k]) exp_pilot_known[k] = 0;
   endfunction
 
@@ -310,10 +316,11 @@ module tb_seq;
     if (address[1:0] != 0) return 0;
     if (address <= 32'h0008) return 1;
     if (address >= 32'h0010 && address <= 32'h005C) return 1;
-    if (address >= 32'h0080 && address <= 32'h00BC) return 1;
+    if (address >= 32'h0080 && address <= 32'h00C0) return 1;
     if (address >= 32'h0110 && address <= 32'h0138) return 1;
     if (address >= 32'h0400 && address < 32'h0400 + 4 * NKR_SLOTS) return 1;
     if (address >= 32'h0800 && address < 32'h0800 + 4 * NKR_ANTENNAS) return 1;
+    if (address >= 32'h0C00 && address < 32'h0C00 + 4 * NKR_ANTENNAS) return 1;
     if (address >= 32'h4000 && address <= 32'h7FFC) return 1;
     if (address >= 32'h8000 && address < 32'h8000 + 4 * NKR_ANTENNAS) return 1;
     return 0;
@@ -510,22 +517,33 @@ module tb_seq;
   // ==========================================================================
   // Core-domain stimulus
   // ==========================================================================
+  // The STALE_EPOCH bit of a mask is driven as the link's port pulses, and
+  // a saturation mask comes with a downlink mask of its own.
   task automatic pulse_events(bit [NKR_ERR_W-1:0] err_mask, bit [NKR_CNT_W-1:0] cnt_mask,
                               bit [NKR_ANTENNAS-1:0] sat_mask);
+    bit [2:0] stale = err_mask[NKR_ERR_STALE_EPOCH] ? 3'(next_random() % 7 + 1) : 3'd0;
+    bit [NKR_ANTENNAS-1:0] dl_mask = (sat_mask != '0) ? random_sat_mask() : '0;
     @(negedge clk);
-    top_err     = err_mask;
-    top_cnt     = cnt_mask;
-    ing_sat_inc = sat_mask;
+    top_err         = err_mask & ~(32'd1 << NKR_ERR_STALE_EPOCH);
+    top_cnt         = cnt_mask;
+    ing_sat_inc     = sat_mask;
+    dl_sat_inc      = dl_mask;
+    lnk_stale_epoch = stale;
     @(negedge clk);
-    top_err     = '0;
-    top_cnt     = '0;
-    ing_sat_inc = '0;
+    top_err         = '0;
+    top_cnt         = '0;
+    ing_sat_inc     = '0;
+    dl_sat_inc      = '0;
+    lnk_stale_epoch = '0;
     exp_err |= err_mask & ERR_ALL;
     for (int n = 0; n < NKR_CNT_W; n++) begin
       if (cnt_mask[n] && exp_cnt[n] != 64'hFFFF_FFFF) exp_cnt[n]++;
     end
+    if (stale != 3'd0 && exp_cnt[NKR_CNT_STALE_EPOCH] != 64'hFFFF_FFFF)
+      exp_cnt[NKR_CNT_STALE_EPOCH]++;
     for (int a = 0; a < NKR_ANTENNAS; a++) begin
       if (sat_mask[a] && exp_sat[a] != 16'hFFFF) exp_sat[a]++;
+      if (dl_mask[a] && exp_dl_sat[a] != 16'hFFFF) exp_dl_sat[a]++;
     end
   endtask
 
@@ -592,7 +610,7 @@ module tb_seq;
     apb_check(16'h0044, exp_err, {"ERR ", when});
     apb_check(16'h0048, exp_irq_en, {"IRQ_EN ", when});
     apb_check(16'h004C, exp_err & exp_irq_en, {"IRQ_STATUS ", when});
-    for (int n = 0; n < NKR_CNT_W; n++) begin
+    for (int n = 0; n < NKR_CNT_REGS; n++) begin
       apb_check(16'h0080 + 4 * n, exp_cnt[n][31:0], $sformatf("CNT %0d %s", n, when));
     end
     for (int s = 0; s < NKR_SLOTS; s++) begin
@@ -600,6 +618,7 @@ module tb_seq;
     end
     for (int a = 0; a < NKR_ANTENNAS; a++) begin
       apb_check(16'h0800 + 4 * a, exp_sat[a], $sformatf("SAT %0d %s", a, when));
+      apb_check(16'h0C00 + 4 * a, exp_dl_sat[a], $sformatf("DL_SAT %0d %s", a, when));
     end
     check_outputs(when);
   endtask
@@ -630,6 +649,8 @@ module tb_seq;
           end
           2: top_cnt = collide_cnt;
           3: ing_sat_inc = collide_sat;
+          6: dl_sat_inc = collide_sat;
+          7: lnk_stale_epoch = 3'b100;
           4: begin
             ing_slot_start = 1'b1;
             ing_slot_sfn   = collide_sfn;
@@ -648,6 +669,8 @@ module tb_seq;
         top_err        = '0;
         top_cnt        = '0;
         ing_sat_inc    = '0;
+        dl_sat_inc     = '0;
+        lnk_stale_epoch = '0;
         ing_slot_start = 1'b0;
         ing_pwr_valid  = 1'b0;
       end
@@ -694,6 +717,7 @@ module tb_seq;
         "NKR_REG_ACTIVE_OFS",
         "NKR_REG_SCHED_BASE",
         "NKR_REG_SAT_BASE",
+        "NKR_REG_DL_SAT_BASE",
         "NKR_REG_PILOT_BASE",
         "NKR_REG_CAL_BASE",
         "NKR_ID_VALUE"
@@ -726,6 +750,7 @@ module tb_seq;
         NKR_REG_ACTIVE_OFS,
         NKR_REG_SCHED_BASE,
         NKR_REG_SAT_BASE,
+        NKR_REG_DL_SAT_BASE,
         NKR_REG_PILOT_BASE,
         NKR_REG_CAL_BASE,
         NKR_ID_VALUE
@@ -806,7 +831,8 @@ module tb_seq;
         "COMMIT",
         "CFG_MISM",
         "CFG_LATE",
-        "PILOT_UNSET"
+        "PILOT_UNSET",
+        "STALE_EPOCH"
     };
     longint err_defs[$] = '{
         NKR_ERR_FRAMING,
@@ -832,7 +858,8 @@ module tb_seq;
         NKR_ERR_COMMIT,
         NKR_ERR_CFG_MISM,
         NKR_ERR_CFG_LATE,
-        NKR_ERR_PILOT_UNSET
+        NKR_ERR_PILOT_UNSET,
+        NKR_ERR_STALE_EPOCH
     };
     string cnt_names[$] = '{
         "UL_RE_IN",
@@ -850,7 +877,9 @@ module tb_seq;
         "DL_RE_OUT",
         "FRAMING",
         "FIFO_OVF",
-        "DL_SAT"
+        "DL_SAT",
+        "STALE_EPOCH",
+        "COUNT"
     };
     longint cnt_defs[$] = '{
         NKR_CNT_UL_RE_IN,
@@ -868,7 +897,9 @@ module tb_seq;
         NKR_CNT_DL_RE_OUT,
         NKR_CNT_FRAMING,
         NKR_CNT_FIFO_OVF,
-        NKR_CNT_DL_SAT
+        NKR_CNT_DL_SAT,
+        NKR_CNT_STALE_EPOCH,
+        NKR_CNT_REGS
     };
 
     foreach (names[i]) check_value({"header ", names[i]}, nkr_regs_value(names[i]), defs[i]);
@@ -1043,13 +1074,15 @@ module tb_seq;
     join
 
     // Clear by any write
-    for (int n = 0; n < NKR_CNT_W; n++) begin
+    for (int n = 0; n < NKR_CNT_REGS; n++) begin
       apb_write(16'h0080 + 4 * n, next_random());
       exp_cnt[n] = 0;
     end
     for (int a = 0; a < NKR_ANTENNAS; a++) begin
       apb_write(16'h0800 + 4 * a, next_random());
       exp_sat[a] = 0;
+      apb_write(16'h0C00 + 4 * a, next_random());
+      exp_dl_sat[a] = 0;
     end
     check_all_registers("after clears");
   endtask
@@ -1066,6 +1099,13 @@ module tb_seq;
     ing_sat_inc[antenna] = 1'b0;
     exp_sat[antenna] = 16'hFFFF;
     apb_check(16'h0800 + 4 * antenna, 32'h0000_FFFF, "saturated SAT counter");
+    @(negedge clk);
+    dl_sat_inc[antenna] = 1'b1;
+    repeat (65540) @(negedge clk);
+    dl_sat_inc[antenna] = 1'b0;
+    exp_dl_sat[antenna] = 16'hFFFF;
+    apb_check(16'h0C00 + 4 * antenna, 32'h0000_FFFF, "saturated DL_SAT counter");
+    apb_check(16'h0800 + 4 * antenna, 32'h0000_FFFF, "SAT counter beside a DL_SAT counter");
 
     // The 32-bit counter is preloaded near its limit with a force, because
     // four billion events do not fit in a unit test.
@@ -1114,6 +1154,8 @@ module tb_seq;
     exp_cnt[counter] = 0;
     apb_write(16'h0800 + 4 * antenna, 0);
     exp_sat[antenna] = 0;
+    apb_write(16'h0C00 + 4 * antenna, 0);
+    exp_dl_sat[antenna] = 0;
     apb_check(16'h0080 + 4 * counter, 0, "counter cleared after saturation");
   endtask
 
@@ -1151,6 +1193,24 @@ module tb_seq;
     wait_collision();
     exp_sat[antenna] = 1;
     apb_check(16'h0800 + 4 * antenna, 1, "SAT counter cleared in an event cycle");
+
+    collide_mode = 6;
+    collide_addr = 16'h0C00 + 16'(4 * antenna);
+    apb_write(16'h0C00 + 16'(4 * antenna), 0);
+    wait_collision();
+    exp_dl_sat[antenna] = 1;
+    apb_check(16'h0C00 + 4 * antenna, 1, "DL_SAT counter cleared in an event cycle");
+
+    // The stale-epoch counter has seq as its source
+    for (int i = 0; i < 3; i++) pulse_events(32'd1 << NKR_ERR_STALE_EPOCH, '0, '0);
+    collide_mode = 7;
+    collide_addr = 16'h0080 + 16'(4 * NKR_CNT_STALE_EPOCH);
+    apb_write(16'h0080 + 16'(4 * NKR_CNT_STALE_EPOCH), 0);
+    wait_collision();
+    exp_cnt[NKR_CNT_STALE_EPOCH] = 1;
+    exp_err[NKR_ERR_STALE_EPOCH] = 1;
+    apb_check(16'h0080 + 4 * NKR_CNT_STALE_EPOCH, 1, "STALE_EPOCH cleared in an event cycle");
+    apb_check(16'h0044, exp_err, "ERR after stale-epoch pulses");
     value = 0;
   endtask
 
