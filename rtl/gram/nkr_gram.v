@@ -296,6 +296,8 @@ module nkr_gram #(
   // ==========================================================================
   wire                            gram_emit_busy;
   wire                            gram_emit_done;
+  wire                            gram_emit_cut;
+  wire [                     1:0] gram_emit_child_done;
   wire                            gram_emit_start;
   wire [          GRAM_ENT_W-1:0] gram_emit_entry;
   wire [            GRAM_SRC-1:0] gram_emit_include;
@@ -363,6 +365,8 @@ module nkr_gram #(
       .c1_body_bad      (gram_c1_body_bad),
       .emit_busy        (gram_emit_busy),
       .emit_done        (gram_emit_done),
+      .emit_cut         (gram_emit_cut),
+      .emit_child_done  (gram_emit_child_done),
       .emit_start       (gram_emit_start),
       .emit_entry       (gram_emit_entry),
       .emit_include     (gram_emit_include),
@@ -406,6 +410,8 @@ module nkr_gram #(
       .c1_wr_beat     (gram_c1_body_beat),
       .c1_wr_data     (gram_c1_body_data),
       .emit_start     (gram_emit_start),
+      .emit_cut       (gram_emit_cut),
+      .emit_child_done(gram_emit_child_done),
       .emit_entry     (gram_emit_entry),
       .emit_include   (gram_emit_include),
       .emit_local_done(gram_emit_local_done),

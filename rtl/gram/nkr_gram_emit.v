@@ -23,6 +23,8 @@ module nkr_gram_emit #(
     input  [         GRAM_BEAT_W-1:0] c1_wr_beat,
     input  [         GRAM_BODY_W-1:0] c1_wr_data,
     input                             emit_start,
+    input                             emit_cut,
+    input  [                     1:0] emit_child_done,
     input  [          GRAM_ENT_W-1:0] emit_entry,
     input  [            GRAM_SRC-1:0] emit_include,
     input                             emit_local_done,
@@ -44,6 +46,7 @@ module nkr_gram_emit #(
   `include "nkr_build.vh"
 
   localparam GRAM_ENT_W = 2;
+  localparam GRAM_ENTRIES = 4;
   localparam GRAM_SRC = 3;
   localparam GRAM_BODY_W = NKR_GB_PER_BEAT * NKR_GRAM_W;
   localparam GRAM_BEAT_W = (NKR_GB_BEATS > 1) ? $clog2(NKR_GB_BEATS) : 1;
@@ -56,6 +59,9 @@ module nkr_gram_emit #(
   localparam integer GRAM_BEAT_LAST_I = NKR_GB_BEATS - 1;
   localparam [GRAM_BEAT_W-1:0] GRAM_BEAT_LAST = GRAM_BEAT_LAST_I[GRAM_BEAT_W-1:0];
   localparam [GRAM_BEAT_W-1:0] GRAM_BEAT_ONE = 1;
+  localparam integer GRAM_HOLD_I = NKR_GB_BEATS - 2;
+  localparam [GRAM_BEAT_W-1:0] GRAM_HOLD = GRAM_HOLD_I[GRAM_BEAT_W-1:0];
+  localparam [GRAM_BEAT_W:0] GRAM_FILL_ONE = 1;
   localparam [GRAM_OUT_AW:0] GRAM_OUT_FULL = GRAM_OUT_DEPTH;
 
   // ==========================================================================
@@ -113,15 +119,51 @@ module nkr_gram_emit #(
   );
 
   // ==========================================================================
+  // Child fill
+  // ==========================================================================
+  // Beats written for each entry by each child, so that a child frame can
+  // be streamed out behind its writes. An entry's counts clear when its
+  // frame has been issued.
+  reg [GRAM_BEAT_W:0] gram_c0_fill_q[0:GRAM_ENTRIES-1];
+  reg [GRAM_BEAT_W:0] gram_c1_fill_q[0:GRAM_ENTRIES-1];
+  wire gram_issue_end;
+  reg [GRAM_ENT_W-1:0] gram_entry_q;
+  integer f;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (f = 0; f < GRAM_ENTRIES; f = f + 1) begin
+        gram_c0_fill_q[f] <= {(GRAM_BEAT_W + 1) {1'b0}};
+        gram_c1_fill_q[f] <= {(GRAM_BEAT_W + 1) {1'b0}};
+      end
+    end else begin
+      for (f = 0; f < GRAM_ENTRIES; f = f + 1) begin
+        if (gram_issue_end && gram_entry_q == f[GRAM_ENT_W-1:0]) begin
+          gram_c0_fill_q[f] <= {(GRAM_BEAT_W + 1) {1'b0}};
+          gram_c1_fill_q[f] <= {(GRAM_BEAT_W + 1) {1'b0}};
+        end else begin
+          if (c0_wr_en && c0_wr_entry == f[GRAM_ENT_W-1:0]) begin
+            gram_c0_fill_q[f] <= {1'b0, c0_wr_beat} + GRAM_FILL_ONE;
+          end
+          if (c1_wr_en && c1_wr_entry == f[GRAM_ENT_W-1:0]) begin
+            gram_c1_fill_q[f] <= {1'b0, c1_wr_beat} + GRAM_FILL_ONE;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Beat issue
   // ==========================================================================
   // The tag beat, then one body beat a cycle while the output FIFO has room
   // for it and the beat in flight. A local sum that is still draining is
-  // read only behind its drain.
+  // read only behind its drain, and a streamed child only behind its
+  // writes. The last two body beats wait until every included child's frame
+  // has ended good, so that a cut always leaves a short frame.
   reg gram_busy_q;
   reg gram_tag_q;
   reg [GRAM_BEAT_W-1:0] gram_beat_q;
-  reg [GRAM_ENT_W-1:0] gram_entry_q;
   reg [GRAM_SRC-1:0] gram_include_q;
   reg gram_local_done_q;
   reg [NKR_GEN_W-1:0] gram_gen_q;
@@ -146,9 +188,18 @@ module nkr_gram_emit #(
       {{(GRAM_OUT_AW + 1) {1'b0}}, gram_v_s2} < {1'b0, GRAM_OUT_FULL};
   wire gram_local_ready = !gram_include_q[0] || gram_local_done_q ||
       (drain_valid && drain_entry == gram_entry_q && gram_beat_q < drain_beat);
+  wire gram_near_end = gram_beat_q >= GRAM_HOLD;
+  wire gram_c0_ready = !gram_include_q[1] ||
+      (gram_near_end ? emit_child_done[0] : gram_c0_fill_q[gram_entry_q] > {1'b0, gram_beat_q});
+  wire gram_c1_ready = !gram_include_q[2] ||
+      (gram_near_end ? emit_child_done[1] : gram_c1_fill_q[gram_entry_q] > {1'b0, gram_beat_q});
   wire gram_issue_tag = gram_busy_q && gram_tag_q && gram_room;
-  wire gram_issue_body = gram_busy_q && !gram_tag_q && gram_room && gram_local_ready;
+  wire gram_issue_cut = gram_busy_q && !gram_tag_q && gram_room && emit_cut;
+  wire gram_issue_body = gram_busy_q && !gram_tag_q && gram_room && !emit_cut &&
+      gram_local_ready && gram_c0_ready && gram_c1_ready;
   wire gram_issue_last = gram_issue_body && gram_beat_q == GRAM_BEAT_LAST;
+
+  assign gram_issue_end = gram_issue_last || gram_issue_cut;
 
   assign gram_rd_en   = gram_issue_body;
   assign gram_rd_addr = {gram_entry_q, gram_beat_q};
@@ -196,7 +247,7 @@ module nkr_gram_emit #(
         if (gram_issue_body) begin
           gram_beat_q <= gram_beat_q + GRAM_BEAT_ONE;
         end
-        if (gram_issue_last) begin
+        if (gram_issue_end) begin
           gram_busy_q <= 1'b0;
         end
         if (drain_valid && drain_last && drain_entry == gram_entry_q) begin
@@ -204,11 +255,11 @@ module nkr_gram_emit #(
         end
       end
 
-      gram_v_s1    <= gram_issue_tag || gram_issue_body;
+      gram_v_s1    <= gram_issue_tag || gram_issue_body || gram_issue_cut;
       gram_tag_s1  <= gram_issue_tag;
-      gram_last_s1 <= gram_issue_last;
-      if (gram_issue_tag || gram_issue_body) begin
-        gram_include_s1 <= gram_include_q;
+      gram_last_s1 <= gram_issue_end;
+      if (gram_issue_tag || gram_issue_body || gram_issue_cut) begin
+        gram_include_s1 <= gram_issue_cut ? {GRAM_SRC{1'b0}} : gram_include_q;
       end
       gram_v_s2    <= gram_v_s1;
       gram_tag_s2  <= gram_tag_s1;
@@ -288,6 +339,6 @@ module nkr_gram_emit #(
   assign out_data  = gram_out_word[NKR_TREE_W-1:0];
   assign out_last  = gram_out_word[NKR_TREE_W];
   assign emit_busy = gram_busy_q;
-  assign emit_done = gram_issue_last;
+  assign emit_done = gram_issue_end;
 
 endmodule

@@ -56,6 +56,8 @@ module nkr_gram_merge #(
     input                             c1_body_bad,
     input                             emit_busy,
     input                             emit_done,
+    output                            emit_cut,
+    output [                     1:0] emit_child_done,
     output                            emit_start,
     output [          GRAM_ENT_W-1:0] emit_entry,
     output [            GRAM_SRC-1:0] emit_include,
@@ -137,9 +139,11 @@ module nkr_gram_merge #(
   // Emission choice
   // ==========================================================================
   // Only the oldest open entry may leave, so the output stays in bundle
-  // order. It leaves once the local sum and every enabled child are in, or
-  // when its timer ran out. A reserved local sum is always waited for,
-  // because its rows are already being read.
+  // order. It leaves once the local sum and the tag of every enabled child
+  // are in, and streams the children's beats as they arrive, or it leaves
+  // when its timer ran out with only the children that are complete. A
+  // reserved local sum is always waited for, because its rows are already
+  // being read.
   wire    [ GRAM_ENTRIES-1:0] gram_cand = gram_open_q & ~gram_closing_q;
   reg     [ GRAM_ENTRIES-1:0] gram_head;
   reg     [   GRAM_ENT_W-1:0] gram_head_idx;
@@ -173,14 +177,16 @@ module nkr_gram_merge #(
   wire [1:0] gram_h_c0 = gram_c0state_q[gram_head_idx];
   wire [1:0] gram_h_c1 = gram_c1state_q[gram_head_idx];
   wire gram_h_local_in = gram_h_local == GRAM_DRAINING || gram_h_local == GRAM_DONE;
-  wire gram_h_c0_in = gram_h_c0 == GRAM_DONE;
-  wire gram_h_c1_in = gram_h_c1 == GRAM_DONE;
-  wire gram_h_complete = gram_h_local_in && (!cfg_child_en[0] || gram_h_c0_in) &&
-      (!cfg_child_en[1] || gram_h_c1_in);
+  wire gram_h_c0_tag = gram_h_c0 == GRAM_RECEIVING || gram_h_c0 == GRAM_DONE;
+  wire gram_h_c1_tag = gram_h_c1 == GRAM_RECEIVING || gram_h_c1 == GRAM_DONE;
+  wire gram_h_stream = gram_h_local_in && (!cfg_child_en[0] || gram_h_c0_tag) &&
+      (!cfg_child_en[1] || gram_h_c1_tag);
+  wire gram_h_c0_in = gram_h_stream ? gram_h_c0_tag : gram_h_c0 == GRAM_DONE;
+  wire gram_h_c1_in = gram_h_stream ? gram_h_c1_tag : gram_h_c1 == GRAM_DONE;
   wire gram_h_expired = gram_timer_q[gram_head_idx] == 16'd0;
   reg gram_emit_start_q;
   wire gram_start = |gram_head && !emit_busy && !gram_emit_start_q &&
-      (gram_h_complete || (gram_h_expired && gram_h_local != GRAM_RESERVED));
+      (gram_h_stream || (gram_h_expired && gram_h_local != GRAM_RESERVED));
   wire [GRAM_ENTRIES-1:0] gram_start_vec = gram_start ? gram_head : {GRAM_ENTRIES{1'b0}};
 
   // A child whose configuration differs from the entry's is left out
@@ -338,14 +344,18 @@ module nkr_gram_merge #(
       end
     end else begin
       for (n = 0; n < GRAM_ENTRIES; n = n + 1) begin
-        // Timers run while the entry waits
-        if (gram_open_q[n] && !gram_closing_q[n] && gram_timer_q[n] != 16'd0) begin
+        // Timers run until the entry is freed, so a child that stalls in
+        // the middle of a streamed frame is cut off as well
+        if (gram_open_q[n] && gram_timer_q[n] != 16'd0) begin
           gram_timer_q[n] <= gram_timer_q[n] - GRAM_TIMER_ONE;
         end
 
-        // Emission start: children still receiving are cut off
+        // Emission start; at a timeout start children still receiving are
+        // cut off
         if (gram_start_vec[n]) begin
           gram_closing_q[n] <= 1'b1;
+        end
+        if (gram_start_vec[n] && !gram_h_stream) begin
           if (gram_c0state_q[n] == GRAM_RECEIVING) begin
             gram_c0state_q[n] <= GRAM_DROPPED;
           end
@@ -361,14 +371,14 @@ module nkr_gram_merge #(
 
         // Child frame ends
         if (c0_body_end && c0_body_entry == n[GRAM_ENT_W-1:0] && gram_c0state_q[n] == GRAM_RECEIVING &&
-            !gram_start_vec[n]) begin
+            !(gram_start_vec[n] && !gram_h_stream)) begin
           gram_c0state_q[n] <= GRAM_DONE;
         end
         if (c0_body_bad && c0_body_entry == n[GRAM_ENT_W-1:0] && gram_c0state_q[n] == GRAM_RECEIVING) begin
           gram_c0state_q[n] <= GRAM_DROPPED;
         end
         if (c1_body_end && c1_body_entry == n[GRAM_ENT_W-1:0] && gram_c1state_q[n] == GRAM_RECEIVING &&
-            !gram_start_vec[n]) begin
+            !(gram_start_vec[n] && !gram_h_stream)) begin
           gram_c1state_q[n] <= GRAM_DONE;
         end
         if (c1_body_bad && c1_body_entry == n[GRAM_ENT_W-1:0] && gram_c1state_q[n] == GRAM_RECEIVING) begin
@@ -489,6 +499,22 @@ module nkr_gram_merge #(
   end
 
   // ==========================================================================
+  // Streamed children
+  // ==========================================================================
+  // An included child that ends its frame bad, or is still receiving when
+  // the entry's timer runs out, cuts the frame being emitted. The emitter
+  // then ends it short, so the receiver drops it as a bad frame.
+  wire [1:0] gram_e_c0 = gram_c0state_q[gram_emit_entry_q];
+  wire [1:0] gram_e_c1 = gram_c1state_q[gram_emit_entry_q];
+  wire gram_e_expired = gram_timer_q[gram_emit_entry_q] == 16'd0;
+  wire gram_e_c0_lost = gram_e_c0 == GRAM_DROPPED || (gram_e_c0 == GRAM_RECEIVING && gram_e_expired);
+  wire gram_e_c1_lost = gram_e_c1 == GRAM_DROPPED || (gram_e_c1 == GRAM_RECEIVING && gram_e_expired);
+
+  assign emit_cut = gram_closing_q[gram_emit_entry_q] &&
+      ((gram_emit_include_q[1] && gram_e_c0_lost) || (gram_emit_include_q[2] && gram_e_c1_lost));
+  assign emit_child_done = {gram_e_c1 == GRAM_DONE, gram_e_c0 == GRAM_DONE};
+
+  // ==========================================================================
   // Errors and counters
   // ==========================================================================
   // Up to three stale frames in one cycle; they leave as one counter pulse
@@ -510,7 +536,7 @@ module nkr_gram_merge #(
     end else begin
       gram_err_q <= {NKR_ERR_W{1'b0}};
       gram_err_q[NKR_ERR_STALE] <= gram_stale_events != {GRAM_STALE_W{1'b0}};
-      gram_err_q[NKR_ERR_CHILD_TO] <= gram_start && gram_child_missing;
+      gram_err_q[NKR_ERR_CHILD_TO] <= (gram_start && gram_child_missing) || (emit_done && emit_cut);
       gram_err_q[NKR_ERR_CFG_MISM] <= gram_start && (gram_c0_mism || gram_c1_mism);
       gram_cnt_q <= {NKR_CNT_W{1'b0}};
       gram_cnt_q[NKR_CNT_STALE] <= gram_stale_pulse;

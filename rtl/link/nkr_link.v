@@ -104,15 +104,48 @@ module nkr_link (
   // Downward broadcast
   // ==========================================================================
   // An inverse or downlink beat goes to every enabled child in the same
-  // cycle, so it waits for the slowest child.
+  // cycle, so it waits for the slowest child. A child port whose partner is
+  // down is skipped, so a lost child never holds the stream. The choice is
+  // made at the first beat of a packet, and a packet already under way is
+  // cut only when the port cannot take its next beat.
   wire [1:0] dn0_in_ready;
   wire [1:0] dn1_in_ready;
+  wire [PORTS-1:0] port_down;
+  reg [1:0] dn_open_q;
+  reg [1:0] dn0_skip_q;
+  reg [1:0] dn1_skip_q;
 
-  wire [      1:0] dn_ready = (dn0_in_ready | {2{!link_enable_q[1]}}) &
-      (dn1_in_ready | {2{!link_enable_q[2]}}) & {2{|link_enable_q[2:1]}};
-  wire [1:0] dn_valid = {dl_dn_valid, inv_dn_valid} & dn_ready;
-  wire [1:0] dn0_valid = dn_valid & {2{link_enable_q[1]}};
-  wire [1:0] dn1_valid = dn_valid & {2{link_enable_q[2]}};
+  wire [1:0] dn_in_valid = {dl_dn_valid, inv_dn_valid};
+  wire [1:0] dn_in_last = {dl_dn_last, inv_dn_last};
+  wire [1:0] dn0_skip = dn0_skip_q | ({2{port_down[1]}} & (~dn_open_q | ~dn0_in_ready));
+  wire [1:0] dn1_skip = dn1_skip_q | ({2{port_down[2]}} & (~dn_open_q | ~dn1_in_ready));
+
+  wire [1:0] dn_ready = (dn0_in_ready | dn0_skip | {2{!link_enable_q[1]}}) &
+      (dn1_in_ready | dn1_skip | {2{!link_enable_q[2]}}) & {2{|link_enable_q[2:1]}};
+  wire [1:0] dn_take = dn_in_valid & dn_ready;
+  wire [1:0] dn0_valid = dn_take & {2{link_enable_q[1]}} & ~dn0_skip;
+  wire [1:0] dn1_valid = dn_take & {2{link_enable_q[2]}} & ~dn1_skip;
+
+  // A packet cut after some of its beats went into a port is abandoned
+  // there, so the port starts the next packet cleanly
+  wire [1:0] dn0_abort = dn_take & dn_open_q & ~dn0_skip_q & dn0_skip;
+  wire [1:0] dn1_abort = dn_take & dn_open_q & ~dn1_skip_q & dn1_skip;
+
+  // Dropped packets are reported once, at their last beat
+  wire dn_drop = |(dn_take & dn_in_last &
+      ((dn0_skip & {2{link_enable_q[1]}}) | (dn1_skip & {2{link_enable_q[2]}})));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dn_open_q  <= 2'b00;
+      dn0_skip_q <= 2'b00;
+      dn1_skip_q <= 2'b00;
+    end else begin
+      dn_open_q  <= (dn_open_q & ~dn_take) | (dn_take & ~dn_in_last);
+      dn0_skip_q <= (dn0_skip_q & ~dn_take) | (dn_take & ~dn_in_last & dn0_skip);
+      dn1_skip_q <= (dn1_skip_q & ~dn_take) | (dn_take & ~dn_in_last & dn1_skip);
+    end
+  end
 
   assign lnk_dn_inv_ready = dn_ready[0];
   assign lnk_dn_dl_ready  = dn_ready[1];
@@ -149,6 +182,7 @@ module nkr_link (
       .in_valid ({post_up_valid, gram_up_valid}),
       .in_data  ({post_up_data, gram_up_data}),
       .in_last  ({post_up_last, gram_up_last}),
+      .in_abort (2'b00),
       .in_ready (up_in_ready),
       .out_valid(up_out_valid),
       .out_data (up_out_data),
@@ -156,6 +190,7 @@ module nkr_link (
       .out_ready({dl_up_dl_ready, wgen_up_inv_ready}),
       .state    (lnk_state[1:0]),
       .link_up  (port_link_up[0]),
+      .down     (port_down[0]),
       .crc_error(port_crc_error[0]),
       .replay   (port_replay[0]),
       .link_down(port_link_down[0]),
@@ -175,6 +210,7 @@ module nkr_link (
       .in_valid (dn0_valid),
       .in_data  ({dl_dn_data, inv_dn_data}),
       .in_last  ({dl_dn_last, inv_dn_last}),
+      .in_abort (dn0_abort),
       .in_ready (dn0_in_ready),
       .out_valid(dn0_out_valid),
       .out_data (dn0_out_data),
@@ -182,6 +218,7 @@ module nkr_link (
       .out_ready({post_c0_det_ready, gram_c0_ready}),
       .state    (lnk_state[3:2]),
       .link_up  (port_link_up[1]),
+      .down     (port_down[1]),
       .crc_error(port_crc_error[1]),
       .replay   (port_replay[1]),
       .link_down(port_link_down[1]),
@@ -201,6 +238,7 @@ module nkr_link (
       .in_valid (dn1_valid),
       .in_data  ({dl_dn_data, inv_dn_data}),
       .in_last  ({dl_dn_last, inv_dn_last}),
+      .in_abort (dn1_abort),
       .in_ready (dn1_in_ready),
       .out_valid(dn1_out_valid),
       .out_data (dn1_out_data),
@@ -208,6 +246,7 @@ module nkr_link (
       .out_ready({post_c1_det_ready, gram_c1_ready}),
       .state    (lnk_state[5:4]),
       .link_up  (port_link_up[2]),
+      .down     (port_down[2]),
       .crc_error(port_crc_error[2]),
       .replay   (port_replay[2]),
       .link_down(port_link_down[2]),
@@ -247,6 +286,8 @@ module nkr_link (
   assign lnk_link_up       = {1'b0, port_link_up};
   assign lnk_stale_epoch   = port_stale;
 
+  wire unused_up_down = port_down[0];
+
   reg [NKR_ERR_W-1:0] link_err;
   reg [NKR_CNT_W-1:0] link_cnt;
 
@@ -254,7 +295,7 @@ module nkr_link (
     link_err                    = {NKR_ERR_W{1'b0}};
     link_err[NKR_ERR_LINK_CRC]  = |port_crc_error;
     link_err[NKR_ERR_REPLAY]    = |port_replay;
-    link_err[NKR_ERR_LINK_DOWN] = |port_link_down;
+    link_err[NKR_ERR_LINK_DOWN] = |port_link_down || dn_drop;
     link_cnt                    = {NKR_CNT_W{1'b0}};
     link_cnt[NKR_CNT_CRC]       = |port_crc_error;
     link_cnt[NKR_CNT_REPLAY]    = |port_replay;

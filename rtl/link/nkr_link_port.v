@@ -17,6 +17,7 @@ module nkr_link_port (
     input  [  1:0] in_valid,
     input  [511:0] in_data,
     input  [  1:0] in_last,
+    input  [  1:0] in_abort,
     output [  1:0] in_ready,
     // Client streams out of the port
     output [  1:0] out_valid,
@@ -26,6 +27,7 @@ module nkr_link_port (
     // Status
     output [  1:0] state,
     output         link_up,
+    output         down,
     output         crc_error,
     output         replay,
     output         link_down,
@@ -52,13 +54,18 @@ module nkr_link_port (
   genvar vc;
   generate
     for (vc = 0; vc < NKR_LINK_VCS; vc = vc + 1) begin : g_txq
-      nkr_link_txq u_txq (
+      // Gram and inverse packets close their last frame at once, because
+      // their tail is on the weight deadline. Detector packets fill frames.
+      nkr_link_txq #(
+          .CLOSE_AT_LAST(vc == NKR_LINK_VC_GRAM)
+      ) u_txq (
           .clk        (clk),
           .rst_n      (rst_n),
           .clear      (port_clear),
           .in_valid   (in_valid[vc]),
           .in_data    (in_data[vc*NKR_LINK_DATA_W+:NKR_LINK_DATA_W]),
           .in_last    (in_last[vc]),
+          .in_abort   (in_abort[vc]),
           .in_ready   (in_ready[vc]),
           .frame_valid(stage_valid[vc]),
           .frame_len  (stage_len[vc*NKR_LINK_LEN_W+:NKR_LINK_LEN_W]),
@@ -175,6 +182,30 @@ module nkr_link_port (
       .link_down  (link_down),
       .stale      (stale)
   );
+
+  // ==========================================================================
+  // Partner lost
+  // ==========================================================================
+  // A live partner sends a unit at least every NKR_LINK_STATUS_CYC cycles,
+  // so eight periods without a good unit mean that it is gone or in reset.
+  localparam integer SILENT_CYC = 8 * NKR_LINK_STATUS_CYC;
+  localparam integer SILENT_W = $clog2(SILENT_CYC + 1);
+  localparam [SILENT_W-1:0] SILENT_END = SILENT_CYC[SILENT_W-1:0];
+  localparam [SILENT_W-1:0] SILENT_ONE = 1;
+
+  reg [SILENT_W-1:0] port_silent_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_silent_q <= {SILENT_W{1'b0}};
+    end else if (port_clear || (unit_valid && unit_good)) begin
+      port_silent_q <= {SILENT_W{1'b0}};
+    end else if (port_silent_q != SILENT_END) begin
+      port_silent_q <= port_silent_q + SILENT_ONE;
+    end
+  end
+
+  assign down = !link_up || port_silent_q == SILENT_END;
 
   // ==========================================================================
   // Transmit

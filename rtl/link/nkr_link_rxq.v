@@ -143,11 +143,24 @@ module nkr_link_rxq (
   // ==========================================================================
   // Beats already read stay queued across a flush, because the client may
   // be holding one of them.
-  reg  [NKR_LINK_DATA_W:0] rxq_out_mem                          [0:OUT_DEPTH-1];
-  reg  [       OUT_AW-1:0] rxq_out_wr_q;
-  reg  [       OUT_AW-1:0] rxq_out_rd_q;
+  reg [NKR_LINK_DATA_W:0] rxq_out_mem[0:OUT_DEPTH-1];
+  reg [OUT_AW-1:0] rxq_out_wr_q;
+  reg [OUT_AW-1:0] rxq_out_rd_q;
 
-  wire                     rxq_out_pop = out_valid && out_ready;
+  wire rxq_out_pop = out_valid && out_ready;
+
+  // The newest beat of an open packet is held back until its successor has
+  // been read, so that the packet can still be ended on it. A flush, or a
+  // packet start while a packet is open (the sender abandoned it), sets last
+  // on the beat in flight from the RAM, or else on the held beat.
+  wire [OUT_AW-1:0] rxq_tail = rxq_out_wr_q - 1'b1;
+  wire                     rxq_tail_open = rxq_out_count_q != {(OUT_AW + 1) {1'b0}} &&
+      !rxq_out_mem[rxq_tail][NKR_LINK_DATA_W];
+  wire rxq_hold = rxq_tail_open && !rxq_pending_q;
+  wire rxq_start_read = rxq_read && rxq_rd_beat_q == {BEAT_AW{1'b0}} && rxq_start_q[rxq_head];
+  wire rxq_cut = flush || rxq_start_read;
+  wire rxq_cut_pending = rxq_cut && rxq_pending_q;
+  wire rxq_cut_tail = rxq_cut && rxq_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,11 +191,14 @@ module nkr_link_rxq (
 
   always @(posedge clk) begin
     if (rxq_pending_q) begin
-      rxq_out_mem[rxq_out_wr_q] <= {rxq_pending_last_q, out_ram_data};
+      rxq_out_mem[rxq_out_wr_q] <= {rxq_pending_last_q || rxq_cut_pending, out_ram_data};
+    end
+    if (rxq_cut_tail) begin
+      rxq_out_mem[rxq_tail][NKR_LINK_DATA_W] <= 1'b1;
     end
   end
 
-  assign out_valid = rxq_out_count_q != {(OUT_AW + 1) {1'b0}};
+  assign out_valid = rxq_out_count_q > {{OUT_AW{1'b0}}, rxq_hold};
   assign out_data  = rxq_out_mem[rxq_out_rd_q][NKR_LINK_DATA_W-1:0];
   assign out_last  = rxq_out_mem[rxq_out_rd_q][NKR_LINK_DATA_W];
 

@@ -2,7 +2,9 @@
 // nkr_link_txq.v  Transmit staging of one virtual channel
 // ============================================================================
 
-module nkr_link_txq (
+module nkr_link_txq #(
+    parameter CLOSE_AT_LAST = 0
+) (
     input          clk,
     input          rst_n,
     input          clear,
@@ -10,6 +12,7 @@ module nkr_link_txq (
     input          in_valid,
     input  [255:0] in_data,
     input          in_last,
+    input          in_abort,
     output         in_ready,
     // Closed frames
     output         frame_valid,
@@ -43,6 +46,7 @@ module nkr_link_txq (
   reg [3:0] txq_open_count_q;
   reg txq_open_q;
   reg txq_live_q;
+  reg txq_abort_q;
   reg txq_close_s1;
   reg txq_close_s2;
   wire [DESC_AW:0] txq_desc_count;
@@ -54,10 +58,15 @@ module nkr_link_txq (
   // A new frame needs a descriptor entry of its own
   wire txq_room = txq_staged != STAGE_FULL && (txq_open_q || txq_desc_held != DESC_FULL);
 
-  assign in_ready = txq_live_q && txq_room;
+  // After an abandoned packet the next packet waits for the idle close, so
+  // that it starts a frame of its own with the start flag set
+  assign in_ready = txq_live_q && txq_room && !(txq_abort_q && txq_open_q);
 
+  // A frame closes at 15 beats, and on a channel that closes at packet ends
+  // also at the last beat of a packet
   wire txq_accept = in_valid && in_ready;
-  wire txq_close_full = txq_accept && txq_open_q && txq_open_count_q == OPEN_FULL;
+  wire txq_close_beat = txq_accept && ((txq_open_q && txq_open_count_q == OPEN_FULL) ||
+      (CLOSE_AT_LAST != 0 && in_last));
 
   // ==========================================================================
   // Open frame
@@ -89,6 +98,7 @@ module nkr_link_txq (
       txq_open_start_q   <= 1'b0;
       txq_packet_start_q <= 1'b1;
       txq_idle_q         <= 4'd0;
+      txq_abort_q        <= 1'b0;
     end else if (clear) begin
       txq_live_q         <= 1'b0;
       txq_wr_ptr_q       <= {(STAGE_AW + 1) {1'b0}};
@@ -99,16 +109,24 @@ module nkr_link_txq (
       txq_open_start_q   <= 1'b0;
       txq_packet_start_q <= 1'b1;
       txq_idle_q         <= 4'd0;
+      txq_abort_q        <= 1'b0;
     end else begin
       txq_live_q <= 1'b1;
+
+      if (in_abort) begin
+        txq_packet_start_q <= 1'b1;
+        txq_abort_q        <= 1'b1;
+      end else if (!txq_open_q) begin
+        txq_abort_q <= 1'b0;
+      end
 
       if (txq_accept) begin
         txq_wr_ptr_q       <= txq_wr_ptr_q + 1'b1;
         txq_packet_start_q <= in_last;
         txq_open_last_q    <= txq_last_d;
         txq_open_start_q   <= txq_start_d;
-        txq_open_q         <= !txq_close_full;
-        txq_open_count_q   <= txq_close_full ? 4'd0 : txq_len_d + 4'd1;
+        txq_open_q         <= !txq_close_beat;
+        txq_open_count_q   <= txq_close_beat ? 4'd0 : txq_len_d + 4'd1;
       end else if (txq_close_idle) begin
         txq_open_q       <= 1'b0;
         txq_open_count_q <= 4'd0;
@@ -193,7 +211,7 @@ module nkr_link_txq (
     end else begin
       txq_valid_s1 <= txq_accept;
       txq_valid_s2 <= txq_valid_s1;
-      txq_close_s1 <= txq_close_full;
+      txq_close_s1 <= txq_close_beat;
       txq_close_s2 <= txq_close_s1;
       txq_first_s1 <= txq_first;
       txq_first_s2 <= txq_first_s1;

@@ -359,6 +359,7 @@ module nkr_post #(
   wire [ NKR_TAG_W-1:0] mrg_tag;
   wire [NKR_FLAG_W-1:0] mrg_flags;
   wire                  mrg_stale_err;
+  wire                  mrg_stale_both;
   wire                  mrg_merge_to_err;
 
   nkr_post_merge #(
@@ -391,6 +392,7 @@ module nkr_post #(
       .post_mrg_ref_valid(mrg_ref_valid),
       .post_mrg_ref      (mrg_ref),
       .post_stale_err    (mrg_stale_err),
+      .post_stale_both   (mrg_stale_both),
       .post_merge_to_err (mrg_merge_to_err)
   );
 
@@ -510,20 +512,36 @@ module nkr_post #(
   wire post_drop_count = post_drops != 4'd0;
   wire [3:0] post_drops_left = post_drops - 4'd1;
 
+  // Both children can drop a stale entry in one cycle, and the counter
+  // takes one a cycle. The backlog covers both child queues full of stale
+  // entries.
+  localparam [5:0] STALE_BACKLOG_MAX = 6'd63;
+
+  reg [5:0] post_stale_backlog_q;
+
+  wire post_stale_count = mrg_stale_err || post_stale_backlog_q != 6'd0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      post_drop_backlog_q <= 3'd0;
-      post_err_q          <= {NKR_ERR_W{1'b0}};
-      post_cnt_q          <= {NKR_CNT_W{1'b0}};
+      post_drop_backlog_q  <= 3'd0;
+      post_stale_backlog_q <= 6'd0;
+      post_err_q           <= {NKR_ERR_W{1'b0}};
+      post_cnt_q           <= {NKR_CNT_W{1'b0}};
     end else begin
       post_drop_backlog_q <= !post_drop_count ? 3'd0 :
           post_drops_left[3] ? 3'd7 : post_drops_left[2:0];
+      if (mrg_stale_both && post_stale_backlog_q != STALE_BACKLOG_MAX) begin
+        post_stale_backlog_q <= post_stale_backlog_q + 6'd1;
+      end else if (!mrg_stale_err && post_stale_backlog_q != 6'd0) begin
+        post_stale_backlog_q <= post_stale_backlog_q - 6'd1;
+      end
       post_err_q <= {NKR_ERR_W{1'b0}};
       post_err_q[NKR_ERR_STALE] <= mrg_stale_err;
       post_err_q[NKR_ERR_MERGE_TO] <= mrg_merge_to_err;
       post_err_q[NKR_ERR_UL_OVF] <= align_drop || out_drop;
       post_cnt_q <= {NKR_CNT_W{1'b0}};
       post_cnt_q[NKR_CNT_UL_OVF] <= post_drop_count;
+      post_cnt_q[NKR_CNT_STALE] <= post_stale_count;
       post_cnt_q[NKR_CNT_UL_RE_OUT] <= out_leave;
       post_cnt_q[NKR_CNT_UL_RE_FLAG] <= out_leave && out_flagged;
     end

@@ -41,6 +41,7 @@ module nkr_post_merge #(
     output [REF_W-1:0] post_mrg_ref,
 
     output post_stale_err,
+    output post_stale_both,
     output post_merge_to_err
 );
 
@@ -141,6 +142,7 @@ module nkr_post_merge #(
   // --------------------------------------------------------------------------
   reg mrg_valid_s1;
   reg mrg_stale_s1;
+  reg mrg_stale_both_s1;
   reg mrg_late_s1;
   reg mrg_use_loc_s1;
   reg mrg_use_c0_s1;
@@ -154,13 +156,27 @@ module nkr_post_merge #(
 
   localparam [NKR_FLAG_W-1:0] MERGE_TO_FLAG = 16'd1 << NKR_FL_MERGE_TO;
 
+  localparam [NKR_FLAG_W-1:0] INVALID_FLAG = 16'd1 << NKR_FL_INVALID;
+  localparam [NKR_FLAG_W-1:0] WEIGHT_FLAGS = (16'd1 << NKR_FL_NO_WEIGHTS) | INVALID_FLAG |
+      (16'd1 << NKR_FL_GEN_MISM);
+
   wire [NKR_FLAG_W-1:0] mrg_c0_flags = post_c0_data[FLAGS_LSB+:NKR_FLAG_W] & {NKR_FLAG_W{c0_match}};
   wire [NKR_FLAG_W-1:0] mrg_c1_flags = post_c1_data[FLAGS_LSB+:NKR_FLAG_W] & {NKR_FLAG_W{c1_match}};
+  wire [NKR_FLAG_W-1:0] mrg_loc_flags = post_loc_data[FLAGS_LSB+:NKR_FLAG_W];
+
+  // The local weight flags describe the RE. A child without usable weights
+  // (it may have missed the pilot, or its bundle timed out) makes the RE
+  // INVALID, unless the local RE already carries a weight flag.
+  wire [NKR_FLAG_W-1:0] mrg_child_flags = mrg_c0_flags | mrg_c1_flags;
+  wire mrg_child_weightless = |(mrg_child_flags & WEIGHT_FLAGS) && !(|(mrg_loc_flags & WEIGHT_FLAGS));
+  wire [NKR_FLAG_W-1:0] mrg_child_mapped = (mrg_child_flags & ~WEIGHT_FLAGS) |
+      (mrg_child_weightless ? INVALID_FLAG : {NKR_FLAG_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mrg_valid_s1 <= 1'b0;
       mrg_stale_s1 <= 1'b0;
+      mrg_stale_both_s1 <= 1'b0;
       mrg_late_s1 <= 1'b0;
       mrg_use_loc_s1 <= 1'b0;
       mrg_use_c0_s1 <= 1'b0;
@@ -169,6 +185,7 @@ module nkr_post_merge #(
     end else begin
       mrg_valid_s1 <= mrg_take;
       mrg_stale_s1 <= c0_drop_stale || c1_drop_stale;
+      mrg_stale_both_s1 <= c0_drop_stale && c1_drop_stale;
       mrg_late_s1 <= mrg_take && mrg_missing;
       mrg_use_loc_s1 <= !mrg_missing;
       mrg_use_c0_s1 <= c0_match && !mrg_missing;
@@ -192,9 +209,8 @@ module nkr_post_merge #(
   // the result does not depend on which children happened to match.
   always @(posedge clk) begin
     if (mrg_take) begin
-      mrg_tag_s1 <= loc_tag;
-      mrg_flags_s1    <= post_loc_data[FLAGS_LSB+:NKR_FLAG_W] |
-          (mrg_missing ? MERGE_TO_FLAG : (mrg_c0_flags | mrg_c1_flags));
+      mrg_tag_s1   <= loc_tag;
+      mrg_flags_s1 <= mrg_loc_flags | (mrg_missing ? MERGE_TO_FLAG : mrg_child_mapped);
     end
   end
 
@@ -244,6 +260,7 @@ module nkr_post_merge #(
   assign post_mrg_ref_valid = mrg_valid_s1;
   assign post_mrg_ref       = mrg_ref_s1;
   assign post_stale_err     = mrg_stale_s1;
+  assign post_stale_both    = mrg_stale_both_s1;
   assign post_merge_to_err  = mrg_late_s1;
 
 endmodule

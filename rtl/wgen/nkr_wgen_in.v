@@ -64,6 +64,10 @@ module nkr_wgen_in #(
   localparam integer FIELD_BEATS_INT = NKR_IB_FIELD_BEATS;
   localparam [FIELD_CNT_W-1:0] FIELD_BEATS = FIELD_BEATS_INT[FIELD_CNT_W-1:0];
   localparam [ROW_IDX_W-1:0] ROW_IDX_ONE = 1;
+  localparam integer LAYERS_LESS_ONE = NKR_LAYERS - 1;
+  localparam [ROW_IDX_W-1:0] ROW_IDX_LAST = LAYERS_LESS_ONE[ROW_IDX_W-1:0];
+  localparam integer LAYERS_INT = NKR_LAYERS;
+  localparam [ROW_CNT_W-1:0] ROW_CNT_ALL = LAYERS_INT[ROW_CNT_W-1:0];
   localparam [RBEAT_W-1:0] RBEAT_ONE = 1;
   localparam integer ROW_BEATS_LESS_ONE = NKR_IB_ROW_BEATS - 1;
   localparam [RBEAT_W-1:0] RBEAT_LAST = ROW_BEATS_LESS_ONE[RBEAT_W-1:0];
@@ -74,6 +78,7 @@ module nkr_wgen_in #(
   reg                   wgen_up_q;
   reg                   wgen_in_ctx_q;
   reg                   wgen_in_body_q;
+  reg                   wgen_in_drain_q;
   reg [FIELD_CNT_W-1:0] wgen_in_field_q;
   reg [  ROW_IDX_W-1:0] wgen_in_row_q;
   reg [    RBEAT_W-1:0] wgen_in_rbeat_q;
@@ -85,9 +90,17 @@ module nkr_wgen_in #(
 
   wire wgen_in_fire = inv_wgen_valid && wgen_inv_ready;
   wire wgen_in_tag = wgen_in_fire && !wgen_in_body_q;
-  wire wgen_in_field = wgen_in_fire && wgen_in_body_q && wgen_in_field_q != FIELD_BEATS;
-  wire wgen_in_mu = wgen_in_fire && wgen_in_body_q && wgen_in_field_q == FIELD_BEATS;
+  wire wgen_in_data = wgen_in_fire && wgen_in_body_q && !wgen_in_drain_q;
+  wire wgen_in_field = wgen_in_data && wgen_in_field_q != FIELD_BEATS;
+  wire wgen_in_mu = wgen_in_data && wgen_in_field_q == FIELD_BEATS;
   wire wgen_in_row_end = wgen_in_mu && wgen_in_rbeat_q == RBEAT_LAST;
+
+  // Frame length check
+  wire wgen_tag_invalid = inv_wgen_data[NKR_BT_FLAGS_LSB+NKR_BF_INVALID];
+  wire wgen_in_final = wgen_in_row_end && wgen_in_row_q == ROW_IDX_LAST;
+  wire wgen_in_short = wgen_in_data && inv_wgen_last && !wgen_in_final;
+  wire wgen_in_long = (wgen_in_data && wgen_in_final && !inv_wgen_last) ||
+      (wgen_in_tag && wgen_tag_invalid && !inv_wgen_last);
 
   assign wgen_alloc_valid = wgen_in_tag;
   assign wgen_alloc_ctx   = wgen_in_ctx_q;
@@ -97,15 +110,20 @@ module nkr_wgen_in #(
       wgen_up_q       <= 1'b0;
       wgen_in_ctx_q   <= 1'b0;
       wgen_in_body_q  <= 1'b0;
+      wgen_in_drain_q <= 1'b0;
       wgen_in_field_q <= {FIELD_CNT_W{1'b0}};
       wgen_in_row_q   <= {ROW_IDX_W{1'b0}};
       wgen_in_rbeat_q <= {RBEAT_W{1'b0}};
     end else begin
       wgen_up_q <= 1'b1;
+      if (wgen_in_long) begin
+        wgen_in_drain_q <= 1'b1;
+      end
       if (wgen_in_fire) begin
         if (inv_wgen_last) begin
           wgen_in_ctx_q   <= !wgen_in_ctx_q;
           wgen_in_body_q  <= 1'b0;
+          wgen_in_drain_q <= 1'b0;
           wgen_in_field_q <= {FIELD_CNT_W{1'b0}};
           wgen_in_row_q   <= {ROW_IDX_W{1'b0}};
           wgen_in_rbeat_q <= {RBEAT_W{1'b0}};
@@ -164,6 +182,7 @@ module nkr_wgen_in #(
   reg [CTXS-1:0] wgen_found_q;
   reg [CTXS-1:0] wgen_ok_q;
   reg [CTXS-1:0] wgen_invalid_q;
+  reg [CTXS-1:0] wgen_cut_q;
   reg [NKR_WST_SLOT_W-1:0] wgen_slot_q[0:CTXS-1];
   reg [NKR_UF16_W-1:0] wgen_noise_q[0:CTXS-1];
   reg [NKR_BF_W-1:0] wgen_flags_q[0:CTXS-1];
@@ -178,6 +197,7 @@ module nkr_wgen_in #(
       wgen_found_q   <= {CTXS{1'b0}};
       wgen_ok_q      <= {CTXS{1'b0}};
       wgen_invalid_q <= {CTXS{1'b0}};
+      wgen_cut_q     <= {CTXS{1'b0}};
       for (ctx_idx = 0; ctx_idx < CTXS; ctx_idx = ctx_idx + 1) begin
         wgen_rows_q[ctx_idx] <= {ROW_CNT_W{1'b0}};
       end
@@ -189,6 +209,7 @@ module nkr_wgen_in #(
         wgen_busy_q[wgen_in_ctx_q]    <= 1'b1;
         wgen_found_q[wgen_in_ctx_q]   <= 1'b0;
         wgen_invalid_q[wgen_in_ctx_q] <= wgen_tag_flags[NKR_BF_INVALID] || inv_wgen_last;
+        wgen_cut_q[wgen_in_ctx_q]     <= 1'b0;
         wgen_rows_q[wgen_in_ctx_q]    <= {ROW_CNT_W{1'b0}};
       end
       if (wst_find_done && wgen_find_d2_q) begin
@@ -197,6 +218,16 @@ module nkr_wgen_in #(
       end
       if (wgen_in_row_end) begin
         wgen_rows_q[wgen_in_ctx_q] <= wgen_rows_q[wgen_in_ctx_q] + ROW_CNT_ONE;
+      end
+
+      // A frame of the wrong length still runs its bundle to the metadata
+      // write, with the rows it lacks taken as present, because the stages
+      // below may already be working on it. The write marks the slot invalid.
+      if (wgen_in_short || wgen_in_long) begin
+        wgen_cut_q[wgen_in_ctx_q] <= 1'b1;
+      end
+      if (wgen_in_short) begin
+        wgen_rows_q[wgen_in_ctx_q] <= ROW_CNT_ALL;
       end
     end
   end
@@ -240,7 +271,7 @@ module nkr_wgen_in #(
 
   assign wgen_ctx_busy    = wgen_busy_q;
   assign wgen_ctx_found   = wgen_found_q;
-  assign wgen_ctx_invalid = wgen_invalid_q;
+  assign wgen_ctx_invalid = wgen_invalid_q | wgen_cut_q;
   assign wgen_ctx_ok      = wgen_ok_q;
   assign wgen_ctx_skip    = wgen_invalid_q | ~wgen_ok_q;
 

@@ -117,6 +117,7 @@ module nkr_wgen_wb #(
   // Weight quad writes, in place of the estimates
   // --------------------------------------------------------------------------
   wire               wgen_wb_valid;
+  wire               wgen_wb_pop;
   wire [   WB_W-1:0] wgen_wb_head;
 
   // The row credits keep a place free for every completed quad. The flags
@@ -137,18 +138,23 @@ module nkr_wgen_wb #(
       .wr_ready(wgen_wb_wr_ready),
       .wr_data ({wgen_col_ctx_q, wgen_col_ant_q[ANT_CNT_W-1:2], mac_wgen_col_data, wgen_asm_q}),
       .rd_valid(wgen_wb_valid),
-      .rd_ready(wst_wgen_wr_gnt),
+      .rd_ready(wgen_wb_pop),
       .rd_data (wgen_wb_head),
       .count   (wgen_wb_count)
   );
 
   wire wgen_wb_ctx = wgen_wb_head[WB_W-1];
 
-  assign wgen_wr_req       = wgen_wb_valid;
+  // Quads of a bundle whose inverse frame had the wrong length are dropped,
+  // so its slot keeps the estimates and is marked invalid
+  wire wgen_wb_drop = wgen_ctx_invalid[wgen_wb_ctx];
+  assign wgen_wb_pop       = wgen_wb_valid && (wst_wgen_wr_gnt || wgen_wb_drop);
+
+  assign wgen_wr_req       = wgen_wb_valid && !wgen_wb_drop;
   assign wgen_wr_slot      = wgen_ctx_slot[wgen_wb_ctx*NKR_WST_SLOT_W+:NKR_WST_SLOT_W];
   assign wgen_wr_quad      = wgen_wb_head[NKR_QUAD_W+:NKR_QUAD_IDX_W];
   assign wgen_wr_data      = wgen_wb_head[NKR_QUAD_W-1:0];
-  assign wgen_wb_quad_done = wgen_wb_valid && wst_wgen_wr_gnt;
+  assign wgen_wb_quad_done = wgen_wb_pop;
 
   // --------------------------------------------------------------------------
   // Metadata, after the last quad of the bundle is written
@@ -156,7 +162,7 @@ module nkr_wgen_wb #(
   reg [CTXS-1:0] wgen_written_q;
   reg wgen_meta_ctx_q;
 
-  wire wgen_last_write = wgen_wb_quad_done && wgen_wr_quad == QUAD_LAST;
+  wire wgen_last_write = wgen_wb_pop && wgen_wr_quad == QUAD_LAST;
   wire wgen_meta_live = wgen_ctx_busy[wgen_meta_ctx_q] && wgen_ctx_found[wgen_meta_ctx_q]
       && !wgen_free_valid;
   wire wgen_meta_skip = wgen_ctx_skip[wgen_meta_ctx_q];
@@ -164,7 +170,8 @@ module nkr_wgen_wb #(
 
   // A bundle that found no slot has nothing to mark
   wire wgen_meta_write = wgen_meta_go && wgen_ctx_ok[wgen_meta_ctx_q];
-  wire wgen_meta_sat = !wgen_meta_skip && wgen_sat_q[wgen_meta_ctx_q];
+  wire wgen_meta_bad = wgen_meta_skip || wgen_ctx_invalid[wgen_meta_ctx_q];
+  wire wgen_meta_sat = !wgen_meta_bad && wgen_sat_q[wgen_meta_ctx_q];
 
   wire [FIELDS_W-1:0] wgen_meta_fields = wgen_ctx_fields[wgen_meta_ctx_q*FIELDS_W+:FIELDS_W];
   reg [LAYER_META_W-1:0] wgen_layer_meta;
@@ -173,7 +180,7 @@ module nkr_wgen_wb #(
 
   always @(*) begin
     for (layer_idx = 0; layer_idx < NKR_LAYERS; layer_idx = layer_idx + 1) begin
-      wgen_layer_meta[layer_idx*NKR_MT_LAYER_W+:NKR_MT_LAYER_W] = wgen_meta_skip
+      wgen_layer_meta[layer_idx*NKR_MT_LAYER_W+:NKR_MT_LAYER_W] = wgen_meta_bad
           ? {NKR_MT_LAYER_W{1'b0}}
           : wgen_meta_fields[layer_idx*NKR_IB_FIELD_W+FIELD_META_LSB+:NKR_MT_LAYER_W];
     end

@@ -157,15 +157,19 @@ module tb_gram_h #(
     logic [NKR_RESID_W-1:0] resid;
     logic [15:0] dof;
     logic [43:0] body[NSC];
+    bit          cut;  // expected to end short, only the tag is compared
   } frame_t;
 
   typedef struct {
     frame_t frame;
     int     not_before;
     int     length;
+    int     stall_at;
+    int     stall_cycles;
   } child_frame_t;
 
   int           cycle;
+  int           child_last_cycle[2];
   frame_t       expect_q[$];
   child_frame_t child_q [2] [$];
 
@@ -301,6 +305,7 @@ module tb_gram_h #(
     frame.flags  = 16'(next_random()) & 16'h0024;
     frame.resid  = NKR_RESID_W'({next_random(), next_random()});
     frame.dof    = 16'(next_random());
+    frame.cut    = 0;
     zero_body(gram);
     if (kind == 0) begin
       make_estimates(slot, mode, gram);
@@ -351,15 +356,26 @@ module tb_gram_h #(
     f.flags  = 16'(next_random()) & 16'h0004;
     f.resid  = NKR_RESID_W'({next_random(), next_random()});
     f.dof    = 16'(next_random());
+    f.cut    = 0;
     return f;
   endfunction
 
   task automatic send_child(input int c, input frame_t f, input int delay, input int length);
     child_frame_t cf;
-    cf.frame      = f;
-    cf.not_before = cycle + delay;
-    cf.length     = length;
+    cf.frame        = f;
+    cf.not_before   = cycle + delay;
+    cf.length       = length;
+    cf.stall_at     = -1;
+    cf.stall_cycles = 0;
     child_q[c].push_back(cf);
+  endtask
+
+  // A frame that stops before body beat stall_at for stall_cycles
+  task automatic send_child_stall(input int c, input frame_t f, input int stall_at,
+                                  input int stall_cycles);
+    send_child(c, f, 0, GB);
+    child_q[c][child_q[c].size()-1].stall_at     = stall_at + 1;
+    child_q[c][child_q[c].size()-1].stall_cycles = stall_cycles;
   endtask
 
   for (genvar c = 0; c < 2; c++) begin : g_child
@@ -392,6 +408,10 @@ module tb_gram_h #(
                 beat[m*NKR_GRAM_W+:NKR_GRAM_W] = cf.frame.body[(k-1)*NKR_GB_PER_BEAT+m];
               end
             end
+            if (k == cf.stall_at) begin
+              lnk_gram_valid[c] = 1'b0;
+              repeat (cf.stall_cycles) @(negedge clk);
+            end
             while (below(
                 100
             ) < child_gap_pct) begin
@@ -405,6 +425,7 @@ module tb_gram_h #(
               @(posedge clk);
               if (!run) cut = 1;
             end while (!gram_child_ready[c] && !cut);
+            if (k == beats) child_last_cycle[c] = cycle;
             @(negedge clk);
             lnk_gram_valid[c] = 1'b0;
             lnk_gram_last[c]  = 1'b0;
@@ -478,7 +499,7 @@ module tb_gram_h #(
         end
         if (data[255:BODY_W] != '0) error("body beat spare bits set");
       end
-      if (last != (out_beat == GB)) error("last in the wrong place");
+      if (last && out_beat > GB || !last && out_beat == GB) error("last in the wrong place");
       if (last) begin
         automatic longint key = longint'(got.gen) * 256 + longint'(got.bundle);
         frames_out++;
@@ -487,7 +508,15 @@ module tb_gram_h #(
           error($sformatf("unexpected frame for bundle %0d", got.bundle));
         end else begin
           automatic frame_t e = expect_q.pop_front();
-          automatic string  d = frame_diff(got, e);
+          automatic string  d = "";
+          if (e.cut) begin
+            if (out_beat == GB) d = $sformatf("bundle %0d not cut", e.bundle);
+            else if (got.gen != e.gen || got.bundle != e.bundle) d = "cut frame of another bundle";
+          end else if (out_beat != GB) begin
+            d = $sformatf("bundle %0d cut after %0d body beats", e.bundle, out_beat);
+          end else begin
+            d = frame_diff(got, e);
+          end
           if (d != "") error(d);
         end
         if (latency_on && slot_of_key.exists(key) && last_quad_cycle.exists(slot_of_key[key])) begin
@@ -564,6 +593,7 @@ module tb_gram_h #(
     m.flags[NKR_BF_CFG_MISM] = m.flags[NKR_BF_CFG_MISM] || cfg_mism;
     m.resid = (has_local ? local_f.resid : '0) + (inc0 ? c0.resid : '0) + (inc1 ? c1.resid : '0);
     m.dof = (has_local ? local_f.dof : 16'd0) + (inc0 ? c0.dof : 16'd0) + (inc1 ? c1.dof : 16'd0);
+    m.cut = 0;
     if (has_local) m.body = local_f.body;
     else zero_body(m.body);
     if (inc0) body_add(m.body, c0.body);
@@ -806,11 +836,13 @@ module tb_gram_h #(
     send_child(1, fc1, 10, GB);
     expect_q.push_back(merged(f, 0, fc0, 1, fc1, 1, 1, 0));
     wait_out(base + 1, 3000);
+    // The short frame has ended before the other child's tag lets the
+    // entry stream, so it is left out and the entry waits for its timer
     issue_local(gen, 1, 0, 7, 0, f);
     fc0 = child_frame(gen, 1, 7);
     fc1 = child_frame(gen, 1, 7);
     send_child(0, fc0, 0, GB - 1);
-    send_child(1, fc1, 0, GB);
+    send_child(1, fc1, 150, GB);
     expect_q.push_back(merged(f, 1, fc0, 0, fc1, 1, 1, 0));
     wait_out(base + 2, 3000);
     expect_counts("B7", 1, 0, 0);
@@ -831,6 +863,91 @@ module tb_gram_h #(
     repeat (100) @(negedge clk);
     if (child_q[1].size() != 0 || lnk_gram_valid[1]) error("B8: disabled child stuck");
     expect_counts("B8", 0, 0, 0);
+
+    // ------------------------------------------------------------------------
+    // B9: a child frame abandoned while it is streamed out
+    // ------------------------------------------------------------------------
+    // The local sum is in, so both tags start the stream. Child 0's frame
+    // then ends short, as a link cut delivers it, and the merged frame
+    // must end short too. The next bundle streams whole.
+    cfg_child_en      = 2'b11;
+    cfg_child_timeout = 16'd2000;
+    gen++;
+    base = frames_out;
+    issue_local(gen, 0, 0, 7, 0, f);
+    repeat (A + 120) @(negedge clk);
+    fc0 = child_frame(gen, 0, 7);
+    fc1 = child_frame(gen, 0, 7);
+    send_child(1, fc1, 0, GB);
+    send_child(0, fc0, 8, GB / 2);
+    f.cut = 1;
+    expect_q.push_back(f);
+    wait_out(base + 1, 3000);
+    expect_counts("B9 abandoned", 1, 0, 0);
+    issue_local(gen, 1, 0, 7, 0, f);
+    fc0 = child_frame(gen, 1, 7);
+    fc1 = child_frame(gen, 1, 7);
+    send_child(0, fc0, 20, GB);
+    send_child(1, fc1, 0, GB);
+    expect_q.push_back(merged(f, 1, fc0, 1, fc1, 1, 0, 0));
+    wait_out(base + 2, 3000);
+    expect_counts("B9 next", 0, 0, 0);
+
+    // ------------------------------------------------------------------------
+    // B10: streaming latency of a middle chip
+    // ------------------------------------------------------------------------
+    // With the local sum in, the merged frame follows the children's beats,
+    // so its last beat leaves a few cycles after the later child's.
+    child_gap_pct = 0;
+    gen++;
+    base = frames_out;
+    issue_local(gen, 0, 0, 7, 0, f);
+    repeat (A + 120) @(negedge clk);
+    fc0 = child_frame(gen, 0, 7);
+    fc1 = child_frame(gen, 0, 7);
+    send_child(0, fc0, 0, GB);
+    send_child(1, fc1, 2, GB);
+    expect_q.push_back(merged(f, 1, fc0, 1, fc1, 1, 0, 0));
+    wait_out(base + 1, 3000);
+    begin
+      automatic int later = child_last_cycle[0] > child_last_cycle[1] ? child_last_cycle[0] :
+          child_last_cycle[1];
+      automatic int lat = last_out_cycle[last_out_cycle.size()-1] - later;
+      $display("%s: merged frame of %0d beats ends %0d cycles after the later child's", NAME,
+               GB + 1, lat);
+      if (lat > 12) error($sformatf("merged frame ends %0d cycles after the later child's", lat));
+    end
+    expect_counts("B10", 0, 0, 0);
+    child_gap_pct = 10;
+
+    // ------------------------------------------------------------------------
+    // B11: a streamed child that stalls past the timeout
+    // ------------------------------------------------------------------------
+    // Child 1 stops in the middle of its frame until after the entry's
+    // timer has run out. The merged frame is cut, and the rest of the
+    // child's frame is consumed without effect.
+    cfg_child_timeout = 16'd600;
+    gen++;
+    base = frames_out;
+    issue_local(gen, 0, 0, 7, 0, f);
+    fc0 = child_frame(gen, 0, 7);
+    fc1 = child_frame(gen, 0, 7);
+    send_child(0, fc0, 0, GB);
+    send_child_stall(1, fc1, GB / 2, 900);
+    f.cut = 1;
+    expect_q.push_back(f);
+    wait_out(base + 1, 3000);
+    expect_counts("B11 stalled", 1, 0, 0);
+    repeat (800) @(negedge clk);
+    if (child_q[1].size() != 0 || lnk_gram_valid[1]) error("B11: stalled child stuck");
+    issue_local(gen, 1, 0, 7, 0, f);
+    fc0 = child_frame(gen, 1, 7);
+    fc1 = child_frame(gen, 1, 7);
+    send_child(0, fc0, 0, GB);
+    send_child(1, fc1, 0, GB);
+    expect_q.push_back(merged(f, 1, fc0, 1, fc1, 1, 0, 0));
+    wait_out(base + 2, 3000);
+    expect_counts("B11 next", 0, 0, 0);
 
     // ------------------------------------------------------------------------
     // C: reset in mid-traffic, then traffic from the first cycle

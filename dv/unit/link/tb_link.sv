@@ -511,12 +511,19 @@ module tb_link;
   int     packet_len     [DRIVERS];
   longint accepted       [DRIVERS];
   longint stall_cycles   [DRIVERS];
+  longint stall_run      [DRIVERS];
+  longint stall_run_max  [DRIVERS];
   longint packet_sent    [DRIVERS];
   int     sink_percent   [SINKS];
   longint delivered      [SINKS];
   longint lost           [SINKS];
   longint worst_latency  [SINKS];
   longint last_latency   [SINKS];
+
+  // Packet framing as each sink sees it
+  bit     sink_open      [SINKS];
+  longint sink_serial    [SINKS];
+  longint cut_packets    [SINKS];
 
   // Line-rate pacing in tokens of 1/100 beat
   bit     paced          [DRIVERS];
@@ -543,9 +550,10 @@ module tb_link;
       packet_len[driver] = $urandom_range(packet_max[driver], packet_min[driver]);
       beat_index[driver] = 0;
     end
-    drive_data[driver] = beat_data(driver, serial[driver], beat_index[driver],
-                                   packet_len[driver]);
-    drive_last[driver] = beat_index[driver] == packet_len[driver] - 1;
+    // The beat changes after the edge, so the link samples the one offered
+    drive_data[driver] <= beat_data(driver, serial[driver], beat_index[driver],
+                                    packet_len[driver]);
+    drive_last[driver] <= beat_index[driver] == packet_len[driver] - 1;
     beat_index[driver]++;
     serial[driver]++;
   endtask
@@ -566,6 +574,8 @@ module tb_link;
       packet_len[i]    = 0;
       accepted[i]      = 0;
       stall_cycles[i]  = 0;
+      stall_run[i]     = 0;
+      stall_run_max[i] = 0;
       packet_sent[i]   = 0;
       paced[i]         = 1'b0;
       pace_tokens[i]   = 0;
@@ -578,6 +588,9 @@ module tb_link;
       lost[s]          = 0;
       worst_latency[s] = 0;
       last_latency[s]  = 0;
+      sink_open[s]     = 1'b0;
+      sink_serial[s]   = 0;
+      cut_packets[s]   = 0;
     end
   end
 
@@ -599,13 +612,20 @@ module tb_link;
         accepted[i]++;
         if (paced[i]) pace_tokens[i] -= 100;
       end
-      if (drive_valid[i] && !drive_ready[i]) stall_cycles[i]++;
+      if (drive_valid[i] && !drive_ready[i]) begin
+        stall_cycles[i]++;
+        stall_run[i]++;
+        if (stall_run[i] > stall_run_max[i]) stall_run_max[i] = stall_run[i];
+      end else begin
+        stall_run[i] = 0;
+      end
       if (paced[i] && pace_tokens[i] < 400) pace_tokens[i] += pace_rate[i];
 
-      // A beat offered stays until it is taken
+      // A beat offered stays until it is taken, and a packet once begun is
+      // finished after the traffic stops, as the clients do
       if (fire || !drive_valid[i]) begin
-        offer = drive_on[i] && (paced[i] ? pace_tokens[i] >= 100 :
-                                $urandom_range(99) < drive_percent[i]);
+        offer = (drive_on[i] || beat_index[i] != packet_len[i]) &&
+            (paced[i] ? pace_tokens[i] >= 100 : $urandom_range(99) < drive_percent[i]);
         if (offer) next_beat(i);
         drive_valid[i] <= offer;
       end
@@ -615,19 +635,45 @@ module tb_link;
   // ==========================================================================
   // Sinks and scoreboard
   // ==========================================================================
+  // A packet cut by a session flush ends with last on its final delivered
+  // beat, so a sink never sees one packet run into the next.
+  task automatic check_framing(input int s, input logic [255:0] data, input logic last);
+    if (data[219:212] == 8'd0 && sink_open[s]) begin
+      fail($sformatf("sink %0d got the start of serial %0d inside an open packet", s,
+                     data[251:220]));
+    end
+    if (data[219:212] != 8'd0 && (!sink_open[s] || 32'(data[251:220]) != 32'(sink_serial[s] + 1))) begin
+      fail($sformatf("sink %0d got beat %0d of serial %0d without the beat before it", s,
+                     data[219:212], data[251:220]));
+    end
+    sink_open[s]   = !last;
+    sink_serial[s] = data[251:220];
+  endtask
+
   task automatic check_beat(input int s, input logic [255:0] data, input logic last);
     int found;
+    bit cut;
     found = -1;
+    cut   = 1'b0;
+    check_framing(s, data, last);
     for (int i = 0; i < expected[s].size(); i++) begin
       if (expected[s][i].data == data && expected[s][i].last == last) begin
         found = i;
         break;
       end
+      if (lossy && expected[s][i].data == data && last) begin
+        found = i;
+        cut   = 1'b1;
+        break;
+      end
       if (!lossy) break;
     end
+    if (cut) cut_packets[s]++;
     if (found < 0) begin
-      fail($sformatf("sink %0d delivered beat %0d of serial %0d that was not expected next", s,
-                     data[219:212], data[251:220]));
+      fail($sformatf("sink %0d delivered beat %0d of serial %0d last %0d, expected next %s", s,
+                     data[219:212], data[251:220], last, expected[s].size() == 0 ? "none" :
+                     $sformatf("beat %0d of serial %0d last %0d", expected[s][0].data[219:212],
+                               expected[s][0].data[251:220], expected[s][0].last)));
       return;
     end
     for (int i = 0; i < found; i++) begin
@@ -823,6 +869,15 @@ module tb_link;
     if (parent) rst_n[PARENT] = 1'b0;
     if (child0) rst_n[CHILD0] = 1'b0;
     if (child1) rst_n[CHILD1] = 1'b0;
+    for (int s = 0; s < SINKS; s++) if (!rst_n[SINK_CHIP[s]]) sink_open[s] = 1'b0;
+
+    // The clients of a chip in reset are reset too and drop their open packet
+    for (int i = 0; i < DRIVERS; i++) begin
+      if (!rst_n[DRIVER_CHIP[i]]) begin
+        drive_valid[i] = 1'b0;
+        beat_index[i]  = packet_len[i];
+      end
+    end
     clocks(length);
     @(negedge clk);
     for (int c = 0; c < CHIPS; c++) rst_n[c] = 1'b1;
@@ -843,7 +898,7 @@ module tb_link;
       drive_valid[driver] = 1'b1;
     end
     repeat (4) @(posedge clk);
-    if (accepted[driver] != taken_before + 1) begin
+    if (accepted[driver] <= taken_before) begin
       fail($sformatf("%s: first beat after the reset not taken", what));
     end
   endtask
@@ -862,12 +917,17 @@ module tb_link;
     @(negedge clk);
     for (int c = 0; c < CHIPS; c++) rst_n[c] = 1'b1;
     start = cycle;
+
+    // Downward beats offered before the children are up are dropped
+    open_loss();
     first_cycle_access("power-up child 0", D_C0_GRAM);
     first_cycle_access("power-up child 1", D_C1_GRAM);
     first_cycle_access("power-up parent", D_INV);
     wait_up("power-up", start);
+    loss_until = cycle;
     clean_lines(1'b1, "power-up");
     drain("power-up");
+    lossy = 1'b0;
 
     // One beat on an idle link waits out the frame flush timer
     for (int i = 0; i < DRIVERS; i++) begin
@@ -884,6 +944,15 @@ module tb_link;
     $display("  one beat on an idle link delivered after %0d %0d %0d %0d %0d %0d %0d %0d cycles",
              last_latency[0], last_latency[1], last_latency[2], last_latency[3],
              last_latency[4], last_latency[5], last_latency[6], last_latency[7]);
+
+    // Gram and inverse packets close their frame at the last beat, without
+    // the idle wait of the detector and layer channels
+    for (int s = 0; s < SINKS; s += 2) begin
+      if (last_latency[s] + NKR_LINK_FLUSH_CYC - 2 > last_latency[s+1]) begin
+        fail($sformatf("sink %0d: one beat took %0d cycles, %0d on the other channel", s,
+                       last_latency[s], last_latency[s+1]));
+      end
+    end
     drain("idle latency");
     clean_lines(1'b0, "");
   endtask
@@ -1116,6 +1185,95 @@ module tb_link;
     lossy = 1'b0;
   endtask
 
+  // A session flush while the parent's client is slow cuts the packets
+  // being read out of its receive buffers. Each must end with last.
+  task automatic scenario_flush_cut();
+    longint cuts_before;
+    longint start;
+    $display("flush in mid-packet at the parent, child 0 reset");
+    packet_min[D_C0_GRAM] = 40;
+    packet_max[D_C0_GRAM] = 40;
+    packet_min[D_C0_DET]  = 40;
+    packet_max[D_C0_DET]  = 40;
+    sink_percent[0]       = 5;
+    sink_percent[1]       = 5;
+
+    // The slow sinks exceed the delivery bound on purpose
+    open_loss();
+    traffic(1'b1);
+    clocks(3000);
+    cuts_before = cut_packets[0] + cut_packets[1];
+    reset_chips(1'b0, 1'b1, 1'b0, 10);
+    start = cycle;
+    wait_up("flush in mid-packet", start);
+    loss_until = cycle;
+    set_sinks(60);
+    clocks(2000);
+    drain("flush in mid-packet");
+    lossy = 1'b0;
+    $display("  packets cut by the flush and ended with last: %0d",
+             cut_packets[0] + cut_packets[1] - cuts_before);
+    if (cut_packets[0] + cut_packets[1] == cuts_before) begin
+      fail("flush in mid-packet: no packet was cut, so the case was not reached");
+    end
+    packet_min[D_C0_GRAM] = 1;
+    packet_max[D_C0_GRAM] = 40;
+    packet_min[D_C0_DET]  = 1;
+    packet_max[D_C0_DET]  = 40;
+  endtask
+
+  // A child held in reset must not hold the downward streams, which the
+  // parent's own clients share.
+  localparam longint LOST_STALL_BOUND = 1024;
+  longint down_reports[CHIPS];
+
+  initial for (int c = 0; c < CHIPS; c++) down_reports[c] = 0;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < CHIPS; c++) if (link_err[c][NKR_ERR_LINK_DOWN]) down_reports[c]++;
+  end
+
+  task automatic scenario_lost_child();
+    longint lost_before[2];
+    longint down_before;
+    longint start;
+    $display("child 1 held in reset for 8000 cycles under heavy downward traffic");
+
+    // Both channels together stay below the line rate, so neither starves
+    drive_percent[D_INV] = 45;
+    drive_percent[D_DL]  = 45;
+    set_sinks(100);
+    traffic(1'b1);
+    clocks(2000);
+    lost_before[0]           = lost[S_C0_INV];
+    lost_before[1]           = lost[S_C0_INV+1];
+    down_before              = down_reports[PARENT];
+    stall_run_max[D_INV]     = 0;
+    stall_run_max[D_DL]      = 0;
+    open_loss();
+    reset_chips(1'b0, 1'b0, 1'b1, 8000);
+    start = cycle;
+    wait_up("lost child", start);
+    loss_until = cycle;
+    clocks(2000);
+    drain("lost child");
+    lossy = 1'b0;
+    $display("  longest stall of the inverse and layer streams %0d and %0d cycles",
+             stall_run_max[D_INV], stall_run_max[D_DL]);
+    $display("  beats lost at child 1: %0d %0d, at child 0: %0d %0d", lost[S_C1_INV],
+             lost[S_C1_INV+1], lost[S_C0_INV] - lost_before[0], lost[S_C0_INV+1] - lost_before[1]);
+    if (stall_run_max[D_INV] > LOST_STALL_BOUND || stall_run_max[D_DL] > LOST_STALL_BOUND) begin
+      fail($sformatf("lost child: downward stream stalled longer than %0d cycles",
+                     LOST_STALL_BOUND));
+    end
+    if (lost[S_C0_INV] != lost_before[0] || lost[S_C0_INV+1] != lost_before[1]) begin
+      fail("lost child: child 0 lost downward beats");
+    end
+    if (down_reports[PARENT] == down_before) fail("lost child: the parent reported no link down");
+    drive_percent[D_INV] = 30;
+    drive_percent[D_DL]  = 30;
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1138,10 +1296,12 @@ module tb_link;
     scenario_double_reset();
     scenario_idle_reset();
     scenario_reset_in_flight();
+    scenario_flush_cut();
+    scenario_lost_child();
 
     for (int s = 0; s < SINKS; s++) begin
-      $display("  sink %0d: %0d beats sent, %0d delivered, %0d lost in reset windows", s,
-               accepted[SINK_SOURCE[s]], delivered[s], lost[s]);
+      $display("  sink %0d: %0d beats sent, %0d delivered, %0d lost in reset windows, %0d packets cut",
+               s, accepted[SINK_SOURCE[s]], delivered[s], lost[s], cut_packets[s]);
     end
     $display("  units checked on the lines: %0d %0d %0d %0d", mon_units[0], mon_units[1],
              mon_units[2], mon_units[3]);

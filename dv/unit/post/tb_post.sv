@@ -25,6 +25,8 @@ module tb_post;
   localparam bit [15:0] COUNTED_FLAGS = ZERO_FLAGS;
   localparam bit [15:0] FLAG_MERGE_TO = 16'h0080;
   localparam bit [15:0] FLAG_OUT_SAT = 16'h0400;
+  localparam bit [15:0] FLAG_INVALID = 16'h0002;
+  localparam bit [15:0] WEIGHT_FLAGS = 16'h0007;
 
   // ==========================================================================
   // Clock, reset and unit under test
@@ -511,6 +513,7 @@ module tb_post;
   longint cnt_flag = 0;
   longint cnt_ovf = 0;
   longint stale_drops = 0;
+  longint cnt_stale = 0;
   bit [1:0] pending_stale_pulse_q = 0;
   longint last_mac_cycle = -1;
   longint last_child0_end = -1;
@@ -576,6 +579,7 @@ module tb_post;
         cnt_out += post_cnt[NKR_CNT_UL_RE_OUT];
         cnt_flag += post_cnt[NKR_CNT_UL_RE_FLAG];
         cnt_ovf += post_cnt[NKR_CNT_UL_OVF];
+        cnt_stale += post_cnt[NKR_CNT_STALE];
         if ((post_err & ~((32'd1 << NKR_ERR_STALE) | (32'd1 << NKR_ERR_MERGE_TO) |
                         (32'd1 << NKR_ERR_UL_OVF))) != 0) begin
           error($sformatf("unexpected error bits 0x%08h", post_err));
@@ -787,6 +791,15 @@ module tb_post;
   endtask
 
   // One symbol of local REs, with child streams by mode, and the model
+  // A child weight flag (NO_WEIGHTS, INVALID, GEN_MISM) makes the RE
+  // INVALID, unless the local RE has a weight flag of its own
+  function automatic bit [NKR_FLAG_W-1:0] merged_flags(bit [NKR_FLAG_W-1:0] local_flags,
+                                                        bit [NKR_FLAG_W-1:0] child_flags);
+    bit [NKR_FLAG_W-1:0] flags = local_flags | (child_flags & ~WEIGHT_FLAGS);
+    if ((child_flags & WEIGHT_FLAGS) != 0 && (local_flags & WEIGHT_FLAGS) == 0) flags |= FLAG_INVALID;
+    return flags;
+  endfunction
+
   task automatic run_symbol(int res, int spacing, bit [1:0] children, child_mode_t mode[2],
                             int skip_percent, int extra_percent, bit root);
     longint start = cycle + 20;
@@ -796,6 +809,7 @@ module tb_post;
       bit missing = 0;
       bit [PART_W-1:0] sum;
       bit [NKR_FLAG_W-1:0] flags;
+      bit [NKR_FLAG_W-1:0] child_flags;
       expect_t exp;
       int sc;
 
@@ -807,6 +821,7 @@ module tb_post;
       last_time = re.time_planned;
       sum = re.part;
       flags = re.flags;
+      child_flags = '0;
 
       for (int c = 0; c < 2; c++) begin
         child_re_t entry;
@@ -814,6 +829,7 @@ module tb_post;
 
         entry.tag   = re.tag;
         entry.flags = 16'h0010 << pick(2);
+        if (chance(8)) entry.flags |= 16'h0001 << pick(3);
         for (int j = 0; j < 2 * NKR_LAYERS; j++) entry.part[24*j+:24] = random_part_value(pick(5));
         case (mode[c])
           MODE_LATE:
@@ -849,10 +865,11 @@ module tb_post;
           if (debug) $display("debug: expect c%0d stale late 0x%08h", c, entry.tag);
         end else begin
           sum = add_parts(sum, entry.part);
-          flags |= entry.flags;
+          child_flags |= entry.flags;
         end
         child_plan[c].push_back(entry);
       end
+      flags = merged_flags(re.flags, child_flags);
 
       // An incomplete RE waits for its other children, so their entries
       // still match and only the too-late ones go stale
@@ -883,6 +900,9 @@ module tb_post;
     if (cnt_flag != flagged_outputs) begin
       error($sformatf("%s: UL_RE_FLAG %0d, flagged outputs %0d", phase, cnt_flag, flagged_outputs));
     end
+    if (cnt_stale != stale_drops)
+      error($sformatf("%s: STALE counted %0d, %0d stale entries dropped", phase, cnt_stale,
+                      stale_drops));
     if (expect_root.size() != 0)
       error($sformatf("%s: %0d UL outputs missing", phase, expect_root.size()));
     if (expect_up.size() != 0)
@@ -1253,6 +1273,81 @@ module tb_post;
     end
   endtask
 
+  // A detector frame cut by a link session flush ends with last inside its
+  // body. The REs that arrived whole merge, the open RE and the rest of the
+  // frame leave with MERGE_TO, and the next frame merges in step.
+  task automatic phase_cut_frame();
+    local_re_t re[8];
+    bit [PART_W-1:0] child_part[8];
+    int whole;
+    int cut_beats;
+    longint merge_before = err_merge_to;
+    longint start = cycle + 20;
+    raw_beat_t beat;
+    cfg_root = 1;
+    cfg_child_en = 2'b01;
+    tready_percent = 100;
+    for (int round = 0; round < 4; round++) begin
+      next_symbol();
+      whole     = round;
+      cut_beats = (RE_BEATS == 1) ? 0 : pick(RE_BEATS);
+      start     = cycle + 20;
+      for (int i = 0; i < 8; i++) begin
+        expect_t exp;
+        re[i] = random_local(10 + 3 * i);
+        re[i].flags &= ~ZERO_FLAGS;
+        re[i].time_planned = start + 5 * i;
+        child_part[i] = {PART_W / 32 + 1{next_random()}};
+        local_plan.push_back(re[i]);
+        if (i < whole || i >= 5) begin
+          exp = model_root(re[i].tag, re[i].flags, add_parts(re[i].part, child_part[i]), re[i].meta,
+                           re[i].snap);
+        end else begin
+          exp = model_root(re[i].tag, re[i].flags | FLAG_MERGE_TO, '0, re[i].meta, re[i].snap);
+        end
+        exp.time_in = -1;
+        expect_root.push_back(exp);
+      end
+
+      // Frame of REs 0 to 4, cut after the whole REs and cut_beats beats
+      beat.data = '0;
+      for (int i = 0; i < 5; i++) beat.data[48*i+:48] = {1'b0, 16'h0000, re[i].tag};
+      beat.data[242:240] = 5;
+      beat.last = whole == 0 && cut_beats == 0;
+      child_raw[0].push_back(beat);
+      for (int r = 0; r <= whole && !beat.last; r++) begin
+        bit [RE_BEATS*256-1:0] bits = '0;
+        bits[PART_W-1:0] = child_part[r];
+        for (int b = 0; b < RE_BEATS; b++) begin
+          if (r == whole && b == cut_beats) break;
+          beat.data = bits[256*b+:256];
+          beat.last = r == whole ? b == cut_beats - 1 : r == whole - 1 && cut_beats == 0 &&
+              b == RE_BEATS - 1;
+          child_raw[0].push_back(beat);
+        end
+      end
+
+      // Next frame, REs 5 to 7
+      beat.data = '0;
+      for (int i = 0; i < 3; i++) beat.data[48*i+:48] = {1'b0, 16'h0000, re[5+i].tag};
+      beat.data[242:240] = 3;
+      beat.last = 1'b0;
+      child_raw[0].push_back(beat);
+      for (int r = 0; r < 3; r++) begin
+        bit [RE_BEATS*256-1:0] bits = '0;
+        bits[PART_W-1:0] = child_part[5+r];
+        for (int b = 0; b < RE_BEATS; b++) begin
+          beat.data = bits[256*b+:256];
+          beat.last = r == 2 && b == RE_BEATS - 1;
+          child_raw[0].push_back(beat);
+        end
+      end
+      wait_idle(2 * MERGE_TIMEOUT);
+    end
+    if (err_merge_to == merge_before) error("cut frame: MERGE_TO never raised");
+    check_counts("cut frame");
+  endtask
+
   // A merge timeout longer than the alignment buffer covers: with a silent
   // child and REs at one a cycle, the head is forced out before the buffer
   // fills, so nothing is lost.
@@ -1366,6 +1461,7 @@ module tb_post;
     flagged_outputs = 0;
     cnt_out = 0;
     cnt_flag = 0;
+    cnt_stale = stale_drops;
     wait_idle();
     check_counts("after reset");
     run_symbol(30, 4, 2'b00, mode, 0, 0, 1);
@@ -1435,6 +1531,8 @@ module tb_post;
     phase_stale_head(0);
     $display("tb_post: phase_malformed at cycle %0d", cycle);
     phase_malformed();
+    $display("tb_post: phase_cut_frame at cycle %0d", cycle);
+    phase_cut_frame();
     $display("tb_post: phase_force at cycle %0d", cycle);
     phase_force();
     $display("tb_post: phase_side at cycle %0d", cycle);

@@ -170,6 +170,7 @@ module tb_wgen
   logic                     mac_dl_ld_done;
   logic [              1:0] mac_dl_ld_status;
   logic                     mac_dl_lost;
+  logic                     mac_dl_lost_set;
 
   nkr_wgen #(
       .NKR_ANTENNAS(NKR_ANTENNAS),
@@ -334,7 +335,9 @@ module tb_wgen
       .mac_dl_ld_done     (mac_dl_ld_done),
       .mac_dl_ld_status   (mac_dl_ld_status),
       .mac_dl_lost        (mac_dl_lost),
+      .mac_dl_lost_set    (mac_dl_lost_set),
       .dl_mac_free        (1'b0),
+      .dl_mac_free_set    (1'b0),
       .dl_mac_valid       (1'b0),
       .mac_dl_ready       (mac_dl_ready),
       .dl_mac_beat        ({NBW{1'b0}}),
@@ -402,6 +405,8 @@ module tb_wgen
   localparam int K_INVALID = 1;
   localparam int K_NOSLOT = 2;
   localparam int K_ABANDON = 3;
+  localparam int K_SHORT = 4;
+  localparam int K_LONG = 5;
 
   class gen_bundle_c;
     int kind;
@@ -472,6 +477,7 @@ module tb_wgen
     g.noise = 16'(rng_next());
     g.flags = 16'(rng_next()) & 16'h001C;
     if (kind == K_INVALID) g.flags[BF_INVALID] = 1'b1;
+    if (kind == K_LONG && rng_chance(25)) g.flags[BF_INVALID] = 1'b1;
     g.checked = 1'b0;
 
     // Expected weights, a_la = sat_18(rnd(sum_j mu_lj u_j, gsh_l))
@@ -498,7 +504,7 @@ module tb_wgen
 
     // Expected metadata
     g.meta = '0;
-    if (kind != K_INVALID) begin
+    if (kind != K_INVALID && kind != K_SHORT && kind != K_LONG) begin
       for (int l = 0; l < L; l++) begin
         g.meta[l*MT_LAYER_W+:6]     = g.wsh[l][5:0];
         g.meta[l*MT_LAYER_W+6+:24]  = g.beta[l];
@@ -572,6 +578,10 @@ module tb_wgen
     b.gap = gap;
     inv_q.push_back(b);
     if (g.kind == K_INVALID) return;
+    if (g.kind == K_LONG && g.flags[BF_INVALID]) begin
+      queue_extra(key, rng_range(1, 5));
+      return;
+    end
     for (int f = 0; f < FB; f++) begin
       inv_beat_c fb = new();
       fb.data = garbage();
@@ -606,11 +616,34 @@ module tb_wgen
             mu_neg_max_sent += int'(re == -MU_MAX) + int'(im == -MU_MAX);
           end
         end
-        mb.last = (l == L - 1) && (k == RB - 1);
+        mb.last = (l == L - 1) && (k == RB - 1) && g.kind != K_LONG;
         mb.key  = key;
         mb.gap  = rng_chance(20) ? rng_range(1, 3) : 0;
         inv_q.push_back(mb);
       end
+    end
+
+    // A short frame ends with last on an earlier beat, down to the tag beat
+    if (g.kind == K_SHORT) begin
+      int keep = rng_range(1, FB + L * RB);
+      while (inv_q.size() != 0 && inv_q[$].key == key && keep != 0) begin
+        void'(inv_q.pop_back());
+        keep--;
+      end
+      inv_q[$].last = 1'b1;
+    end
+    if (g.kind == K_LONG) queue_extra(key, rng_range(1, 5));
+  endtask
+
+  // Beats past the end of a frame, the last with last
+  task automatic queue_extra(int key, int count);
+    for (int k = 0; k < count; k++) begin
+      inv_beat_c xb = new();
+      xb.data = garbage();
+      xb.last = k == count - 1;
+      xb.key  = key;
+      xb.gap  = 0;
+      inv_q.push_back(xb);
     end
   endtask
 
@@ -922,7 +955,8 @@ module tb_wgen
   task automatic check_bundles(string phase);
     foreach (gbs[k]) begin
       gen_bundle_c g = gbs[k];
-      if ((g.kind == K_VALID || g.kind == K_INVALID) && !g.checked)
+      if ((g.kind == K_VALID || g.kind == K_INVALID || g.kind == K_SHORT || g.kind == K_LONG)
+          && !g.checked)
         error($sformatf("%s: bundle gen %0d bundle %0d never completed", phase, g.gen, g.bundle));
     end
     foreach (slots[k]) begin
@@ -1095,6 +1129,41 @@ module tb_wgen
     drv_preload = 1'b0;
     wait_drain(200000, "after reset");
     check_bundles("after reset");
+
+    // ------------------------------------------------------------------------
+    // E: inverse frames cut short or running long among valid ones. Each
+    //    such bundle ends invalid with nothing written, and the next frame
+    //    starts in step.
+    // ------------------------------------------------------------------------
+    begin
+      automatic int shorts = 0;
+      automatic int longs = 0;
+      gen          = next_gen;
+      next_gen++;
+      busy_percent = 20;
+      inv_percent  = 90;
+
+      // These frames break the rule that the checker asserts for inv
+      $assertoff(0, tb_wgen.u_wgen.u_wgen_chk.a_inverse_framing);
+      for (int b = 0; b < 16; b++) begin
+        automatic int kind = K_VALID;
+        automatic int pick = rng_range(0, 3);
+        if (pick == 1) kind = K_SHORT;
+        else if (pick == 2) kind = K_LONG;
+        shorts += int'(kind == K_SHORT);
+        longs += int'(kind == K_LONG);
+        begin
+          automatic gen_bundle_c g = make_bundle(gen, b, kind, 1'b0);
+          queue_inverse(g, rng_range(0, 10));
+        end
+      end
+      for (int b = 0; b < 16; b++) queue_res(gen, b, 6, 0);
+      wait_drain(200000, "frame length");
+      $asserton(0, tb_wgen.u_wgen.u_wgen_chk.a_inverse_framing);
+      check_bundles("frame length");
+      $display("frame length: %0d short and %0d long inverse frames among 16 bundles", shorts,
+               longs);
+    end
 
     // ------------------------------------------------------------------------
     // Summary
