@@ -10,7 +10,9 @@ read_slang -f rtl/nkr.f --top nkr_top -G NKR_ANTENNAS=64 -G NKR_LAYERS=16 -G NKR
 hierarchy -check -top nkr_top
 proc
 
-# Flattened, so that loops and conflicting drivers across ports are found
+# Flattened, so that loops and conflicting drivers across ports are found.
+# The hierarchy that synthesis keeps is flattened here as well.
+setattr -mod -unset keep_hierarchy
 flatten
 
 # ----------------------------------------------------------------------------

@@ -48,6 +48,15 @@ set reg_out_min  0.0
 # the period evenly with the unit that takes it.
 set half_period  [expr {$clk_period / 2.0}]
 
+# The weight-store grants are combinational from the requests, and the
+# requesters drive their requests and take their grants through logic, so one
+# cycle holds three segments in two units. The half-period rule would leave
+# nothing for the grant logic in wst, so the cycle is split by the measured
+# segments with margin (architecture document, section 8.1).
+set loop_launch  450.0
+set loop_grant   500.0
+set loop_capture [expr {$clk_period - $loop_launch - $loop_grant}]
+
 # ----------------------------------------------------------------------------
 # Port classes
 # ----------------------------------------------------------------------------
@@ -55,6 +64,10 @@ set half_period  [expr {$clk_period / 2.0}]
 set chip_pattern  {^(ul_in_|ul_out_|dl_in_|dl_out_|up_tx_|up_rx_|dn0_tx_|dn0_rx_|dn1_tx_|dn1_rx_|irq$)}
 set apb_pattern   {^(psel|penable|pwrite|paddr|pwdata|prdata|pready|pslverr)$}
 set reset_pattern {^(rst_n|presetn)$}
+
+# Requests and grants of the weight-store loop
+set loop_requests {wgen_rd_req wgen_wr_req gram_rd_req ld0_rd_req ld1_rd_req}
+set loop_grants   {wst_wgen_rd_gnt wst_wgen_wr_gnt wst_gram_rd_gnt wst_ld0_rd_gnt wst_ld1_rd_gnt}
 
 # Unit ports driven through logic (a mux, gate or feed-through after the last
 # register), found in the elaborated RTL of the default build, including the
@@ -64,7 +77,7 @@ set shared_ports {
   che_pil_rdata        che_wr_quad          che_wr_slot
   dl_mac_ld_valid      dl_mac_valid
   gram_err             gram_inv_data        gram_inv_last        gram_inv_valid
-  gram_rd_req          gram_taken_slot      gram_taken_valid     gram_up_data
+  gram_taken_slot      gram_taken_valid     gram_up_data
   gram_up_last         gram_up_valid
   ing_dat_bundle       ing_dat_data         ing_dat_flags        ing_dat_gen
   ing_dat_last         ing_dat_snap         ing_dat_tag          ing_dat_valid
@@ -83,13 +96,11 @@ set shared_ports {
   post_c0_det_ready    post_c1_det_ready    post_up_data         post_up_last
   post_up_valid
   seq_sched_class
-  ld0_rd_req           ld0_req              ld1_rd_req           ld1_req
+  ld0_req              ld1_req
   wgen_err             wgen_inv_ready       wgen_mac_dl_ready    wgen_mac_ld_ready
   wgen_mac_meta_data   wgen_mac_meta_valid  wgen_mac_quad_data   wgen_mac_quad_idx
-  wgen_mac_quad_set    wgen_mac_quad_valid  wgen_rd_req          wgen_rd_slot
-  wgen_wr_data         wgen_wr_quad         wgen_wr_req          wgen_wr_slot
-  wst_gram_rd_gnt      wst_ld0_rd_gnt       wst_ld1_rd_gnt       wst_wgen_rd_gnt
-  wst_wgen_wr_gnt
+  wgen_mac_quad_set    wgen_mac_quad_valid  wgen_rd_slot
+  wgen_wr_data         wgen_wr_quad         wgen_wr_slot
   top_cnt              top_err
 }
 
@@ -99,9 +110,15 @@ proc port_base {port} {
 }
 
 proc port_class {base} {
-  global chip_pattern apb_pattern shared_ports
+  global chip_pattern apb_pattern shared_ports loop_requests loop_grants
   if {[regexp $apb_pattern $base]} {
     return apb
+  }
+  if {[lsearch -exact $loop_requests $base] >= 0} {
+    return request
+  }
+  if {[lsearch -exact $loop_grants $base] >= 0} {
+    return grant
   }
   if {[regexp $chip_pattern $base]} {
     return chip
@@ -133,6 +150,14 @@ foreach port [all_inputs -no_clocks] {
       set_input_delay -clock clk -max $half_period $port
       set_input_delay -clock clk -min $reg_in_min  $port
     }
+    request {
+      set_input_delay -clock clk -max $loop_launch $port
+      set_input_delay -clock clk -min $reg_in_min  $port
+    }
+    grant {
+      set_input_delay -clock clk -max [expr {$loop_launch + $loop_grant}] $port
+      set_input_delay -clock clk -min $reg_in_min $port
+    }
     default {
       set_input_delay -clock clk -max $reg_in_max $port
       set_input_delay -clock clk -min $reg_in_min $port
@@ -153,6 +178,14 @@ foreach port [all_outputs] {
     shared {
       set_output_delay -clock clk -max $half_period $port
       set_output_delay -clock clk -min $reg_out_min $port
+    }
+    request {
+      set_output_delay -clock clk -max [expr {$loop_grant + $loop_capture}] $port
+      set_output_delay -clock clk -min $reg_out_min $port
+    }
+    grant {
+      set_output_delay -clock clk -max $loop_capture $port
+      set_output_delay -clock clk -min $reg_out_min  $port
     }
     default {
       set_output_delay -clock clk -max $reg_out_max $port

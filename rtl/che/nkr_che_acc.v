@@ -197,11 +197,16 @@ module nkr_che_acc #(
         wire signed [SUM_W-1:0] acc_zwide_s5 = {
           {(SUM_W - NKR_Z_W) {acc_zone_s5[NKR_Z_W-1]}}, acc_zone_s5
         };
+        // A negated term is added as its complement with a carry in, so the
+        // stage holds one carry chain instead of a negation ahead of the add.
+        wire acc_flip_s5 = acc_enable_s5[SLOT] && acc_negate_s5[SLOT];
+        wire signed [SUM_W-1:0] acc_mask_s5 = {SUM_W{acc_flip_s5}};
+        wire signed [SUM_W-1:0] acc_carry_s5 = {{(SUM_W - 1) {1'b0}}, acc_flip_s5};
         wire signed [SUM_W-1:0] acc_term_s5 = !acc_enable_s5[SLOT] ? {SUM_W{1'b0}} :
-                                               acc_negate_s5[SLOT] ? -acc_zwide_s5 : acc_zwide_s5;
+                                               (acc_zwide_s5 ^ acc_mask_s5);
 
         always @(posedge clk) begin
-          acc_new_s6[bank*BLOCK_W+elem*SUM_W+:SUM_W] <= acc_sum_old_s5 + acc_term_s5;
+          acc_new_s6[bank*BLOCK_W+elem*SUM_W+:SUM_W] <= acc_sum_old_s5 + acc_term_s5 + acc_carry_s5;
         end
       end
 

@@ -33,13 +33,16 @@ module nkr_che_est #(
   localparam RECIP_W = NKR_RECIP_N_W + 1;
   localparam RECIP_LO_W = 12;
   localparam RECIP_HI_W = RECIP_W - RECIP_LO_W;
-  localparam HI_PROD_W = SUM_W + RECIP_HI_W + 1;
-  localparam LO_PROD_W = SUM_W + RECIP_LO_W + 1;
+  localparam SUM_LO_W = 13;
+  localparam SUM_HI_W = SUM_W - SUM_LO_W;
+  localparam HH_PROD_W = SUM_HI_W + RECIP_HI_W + 1;
+  localparam HL_PROD_W = SUM_HI_W + RECIP_LO_W + 1;
+  localparam LH_PROD_W = SUM_LO_W + RECIP_HI_W + 2;
+  localparam LL_PROD_W = SUM_LO_W + RECIP_LO_W + 2;
   localparam FULL_W = SUM_W + RECIP_W + 1;
   localparam COMPONENTS = 2 * NKR_LAYERS * 2;
   localparam SHIFTED_W = FULL_W - 19;
   localparam STAGES = 4;
-  localparam signed [SHIFTED_W:0] ROUND_ONE = 1;
   localparam signed [SHIFTED_W-1:0] EST_MAX = NKR_EST_MAX;
   localparam signed [SHIFTED_W-1:0] EST_MIN = -NKR_EST_MAX;
   localparam PAIR_W = 2 * NKR_ROW_W;
@@ -80,10 +83,17 @@ module nkr_che_est #(
   // ==========================================================================
   // h = sat18(rnd(S * RECIP, 26 - F)), one component a lane
   // ==========================================================================
-  // RECIP is split in two so that each multiply is at most 26 x 14 bits.
+  // S and RECIP are each split in two, so that every multiply is at most
+  // 14 x 14 bits and the four products are summed in the next stage.
   wire [COMPONENTS*NKR_EST_W-1:0] est_h_e4;
   wire [COMPONENTS-1:0] est_clamp_e4;
+  wire [2:0] est_scale_e1 = est_scale_q[0];
   wire [2:0] est_scale_e2 = est_scale_q[1];
+
+  // rnd(x, s) with s = 26 - F is floor((x + 2^(s-1)) / 2^s)
+  wire signed [FULL_W-1:0] est_round_e1 = $signed(
+      {{(FULL_W - 1) {1'b0}}, 1'b1}
+  ) <<< (5'd25 - {2'b00, est_scale_e1});
 
   genvar comp;
   generate
@@ -91,46 +101,54 @@ module nkr_che_est #(
       localparam LAYER = (comp / 2) % NKR_LAYERS;
       wire signed [SUM_W-1:0] est_sum_f2 = itm_sums_f2[comp*SUM_W+:SUM_W];
       wire [RECIP_W-1:0] est_recip_f2 = itm_recip_f2[LAYER*RECIP_W+:RECIP_W];
+      wire signed [SUM_HI_W-1:0] est_sum_hi_f2 = est_sum_f2[SUM_W-1:SUM_LO_W];
+      wire signed [SUM_LO_W:0] est_sum_lo_f2 = {1'b0, est_sum_f2[SUM_LO_W-1:0]};
       wire signed [RECIP_HI_W:0] est_recip_hi_f2 = {1'b0, est_recip_f2[RECIP_W-1:RECIP_LO_W]};
       wire signed [RECIP_LO_W:0] est_recip_lo_f2 = {1'b0, est_recip_f2[RECIP_LO_W-1:0]};
 
       // e1: partial products
-      reg signed [HI_PROD_W-1:0] est_hi_e1;
-      reg signed [LO_PROD_W-1:0] est_lo_e1;
+      reg signed [HH_PROD_W-1:0] est_hh_e1;
+      reg signed [HL_PROD_W-1:0] est_hl_e1;
+      reg signed [LH_PROD_W-1:0] est_lh_e1;
+      reg signed [LL_PROD_W-1:0] est_ll_e1;
 
       always @(posedge clk) begin
-        est_hi_e1 <= est_sum_f2 * est_recip_hi_f2;
-        est_lo_e1 <= est_sum_f2 * est_recip_lo_f2;
+        est_hh_e1 <= est_sum_hi_f2 * est_recip_hi_f2;
+        est_hl_e1 <= est_sum_hi_f2 * est_recip_lo_f2;
+        est_lh_e1 <= est_sum_lo_f2 * est_recip_hi_f2;
+        est_ll_e1 <= est_sum_lo_f2 * est_recip_lo_f2;
       end
 
-      // e2: full product
-      wire signed [FULL_W-1:0] est_hi_wide_e1 = {est_hi_e1, {RECIP_LO_W{1'b0}}};
-      wire signed [FULL_W-1:0] est_lo_wide_e1 = {
-        {(FULL_W - LO_PROD_W) {est_lo_e1[LO_PROD_W-1]}}, est_lo_e1
+      // e2: full product with the rounding half
+      wire signed [FULL_W-1:0] est_hh_wide_e1 = {est_hh_e1, {(SUM_LO_W + RECIP_LO_W) {1'b0}}};
+      wire signed [FULL_W-1:0] est_hl_wide_e1 = {
+        {(FULL_W - HL_PROD_W - SUM_LO_W) {est_hl_e1[HL_PROD_W-1]}}, est_hl_e1, {SUM_LO_W{1'b0}}
+      };
+      wire signed [FULL_W-1:0] est_lh_wide_e1 = {
+        {(FULL_W - LH_PROD_W - RECIP_LO_W) {est_lh_e1[LH_PROD_W-1]}}, est_lh_e1, {RECIP_LO_W{1'b0}}
+      };
+      wire signed [FULL_W-1:0] est_ll_wide_e1 = {
+        {(FULL_W - LL_PROD_W) {est_ll_e1[LL_PROD_W-1]}}, est_ll_e1
       };
       reg signed [FULL_W-1:0] est_full_e2;
 
       always @(posedge clk) begin
-        est_full_e2 <= est_hi_wide_e1 + est_lo_wide_e1;
+        est_full_e2 <= est_hh_wide_e1 + est_hl_wide_e1 + est_lh_wide_e1 + est_ll_wide_e1 +
+            est_round_e1;
       end
 
-      // e3: rnd(x, s) as (floor(x / 2^(s-1)) + 1) / 2, with s = 26 - F
-      // The low 18 bits are always shifted out, because F is at most 7.
+      // e3: shift by s. The low 18 bits are always shifted out, because F
+      // is at most 7.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [ FULL_W-1:0] est_shifted_e2 = est_full_e2 >>> (5'd25 - {2'b00, est_scale_e2});
+      wire signed [FULL_W-1:0] est_shifted_e2 = est_full_e2 >>> (5'd26 - {2'b00, est_scale_e2});
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [SHIFTED_W:0] est_twice_e2 = est_shifted_e2[SHIFTED_W:0];
-      // Bit 0 is dropped by the halving
-      /* verilator lint_off UNUSEDSIGNAL */
-      reg signed  [SHIFTED_W:0] est_twice_e3;
-      /* verilator lint_on UNUSEDSIGNAL */
+      reg signed [SHIFTED_W-1:0] est_value_e3;
 
       always @(posedge clk) begin
-        est_twice_e3 <= est_twice_e2 + ROUND_ONE;
+        est_value_e3 <= est_shifted_e2[SHIFTED_W-1:0];
       end
 
       // e4: saturation
-      wire signed [SHIFTED_W-1:0] est_value_e3 = est_twice_e3[SHIFTED_W:1];
       reg [NKR_EST_W-1:0] est_h_q;
       reg est_clamp_q;
 

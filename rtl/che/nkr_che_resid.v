@@ -33,12 +33,13 @@ module nkr_che_resid #(
   localparam RECIP_LO_W = 12;
   localparam RECIP_HI_W = RECIP_W - RECIP_LO_W;
   localparam TERMS = 2 * NKR_LAYERS;
-  localparam SQ_HI_W = SUM_W + HALF_W;
-  localparam SQ_LO_W = SUM_W + HALF_W + 1;
+  localparam SQ_HH_W = 2 * HALF_W;
+  localparam SQ_HL_W = 2 * HALF_W + 1;
+  localparam SQ_LL_W = 2 * HALF_W + 2;
   localparam ENERGY_W = 2 * SUM_W;
   localparam X_HALF_W = ENERGY_W / 2;
-  localparam PROD_W = X_HALF_W + RECIP_HI_W;
-  localparam HH_SHIFT = X_HALF_W + RECIP_LO_W;
+  localparam X_QUARTER_W = X_HALF_W / 2;
+  localparam QPROD_W = X_QUARTER_W + RECIP_HI_W;
   localparam TERM_FULL_W = NKR_RESID_W + 24;
   localparam LEVELS = $clog2(TERMS);
   localparam NODES = 2 * TERMS - 1;
@@ -91,34 +92,43 @@ module nkr_che_resid #(
       localparam LAYER = term % NKR_LAYERS;
       wire signed [SUM_W-1:0] rsd_si_f2 = itm_sums_f2[(2*term)*SUM_W+:SUM_W];
       wire signed [SUM_W-1:0] rsd_sq_f2 = itm_sums_f2[(2*term+1)*SUM_W+:SUM_W];
-      // Halves at their own width, so each multiply is 26 x 13 or 26 x 14
+      // Halves at their own width, so each multiply is at most 14 x 14 and
+      // S^2 = S_hi^2 * 2^26 + 2 * S_hi * S_lo * 2^13 + S_lo^2
       wire signed [HALF_W-1:0] rsd_si_hi_f2 = rsd_si_f2[SUM_W-1:HALF_W];
       wire signed [HALF_W:0] rsd_si_lo_f2 = {1'b0, rsd_si_f2[HALF_W-1:0]};
       wire signed [HALF_W-1:0] rsd_sq_hi_f2 = rsd_sq_f2[SUM_W-1:HALF_W];
       wire signed [HALF_W:0] rsd_sq_lo_f2 = {1'b0, rsd_sq_f2[HALF_W-1:0]};
 
-      // r1: squares in two halves, S^2 = S * S_hi * 2^13 + S * S_lo
-      reg signed [SQ_HI_W-1:0] rsd_ii_hi_r1;
-      reg signed [SQ_LO_W-1:0] rsd_ii_lo_r1;
-      reg signed [SQ_HI_W-1:0] rsd_qq_hi_r1;
-      reg signed [SQ_LO_W-1:0] rsd_qq_lo_r1;
+      // r1: partial squares
+      reg signed [SQ_HH_W-1:0] rsd_ii_hh_r1;
+      reg signed [SQ_HL_W-1:0] rsd_ii_hl_r1;
+      reg signed [SQ_LL_W-1:0] rsd_ii_ll_r1;
+      reg signed [SQ_HH_W-1:0] rsd_qq_hh_r1;
+      reg signed [SQ_HL_W-1:0] rsd_qq_hl_r1;
+      reg signed [SQ_LL_W-1:0] rsd_qq_ll_r1;
 
       always @(posedge clk) begin
-        rsd_ii_hi_r1 <= rsd_si_f2 * rsd_si_hi_f2;
-        rsd_ii_lo_r1 <= rsd_si_f2 * rsd_si_lo_f2;
-        rsd_qq_hi_r1 <= rsd_sq_f2 * rsd_sq_hi_f2;
-        rsd_qq_lo_r1 <= rsd_sq_f2 * rsd_sq_lo_f2;
+        rsd_ii_hh_r1 <= rsd_si_hi_f2 * rsd_si_hi_f2;
+        rsd_ii_hl_r1 <= rsd_si_hi_f2 * rsd_si_lo_f2;
+        rsd_ii_ll_r1 <= rsd_si_lo_f2 * rsd_si_lo_f2;
+        rsd_qq_hh_r1 <= rsd_sq_hi_f2 * rsd_sq_hi_f2;
+        rsd_qq_hl_r1 <= rsd_sq_hi_f2 * rsd_sq_lo_f2;
+        rsd_qq_ll_r1 <= rsd_sq_lo_f2 * rsd_sq_lo_f2;
       end
 
-      // r2: S_I^2 and S_Q^2, one add each
+      // r2: S_I^2 and S_Q^2, one three-operand add each
       wire signed [ENERGY_W+1:0] rsd_ii_r1 =
-          {{(ENERGY_W + 2 - SQ_HI_W - HALF_W) {rsd_ii_hi_r1[SQ_HI_W-1]}}, rsd_ii_hi_r1,
-           {HALF_W{1'b0}}} +
-          {{(ENERGY_W + 2 - SQ_LO_W) {rsd_ii_lo_r1[SQ_LO_W-1]}}, rsd_ii_lo_r1};
+          {{(ENERGY_W + 2 - SQ_HH_W - 2 * HALF_W) {rsd_ii_hh_r1[SQ_HH_W-1]}}, rsd_ii_hh_r1,
+           {(2 * HALF_W) {1'b0}}} +
+          {{(ENERGY_W + 1 - SQ_HL_W - HALF_W) {rsd_ii_hl_r1[SQ_HL_W-1]}}, rsd_ii_hl_r1,
+           {(HALF_W + 1) {1'b0}}} +
+          {{(ENERGY_W + 2 - SQ_LL_W) {rsd_ii_ll_r1[SQ_LL_W-1]}}, rsd_ii_ll_r1};
       wire signed [ENERGY_W+1:0] rsd_qq_r1 =
-          {{(ENERGY_W + 2 - SQ_HI_W - HALF_W) {rsd_qq_hi_r1[SQ_HI_W-1]}}, rsd_qq_hi_r1,
-           {HALF_W{1'b0}}} +
-          {{(ENERGY_W + 2 - SQ_LO_W) {rsd_qq_lo_r1[SQ_LO_W-1]}}, rsd_qq_lo_r1};
+          {{(ENERGY_W + 2 - SQ_HH_W - 2 * HALF_W) {rsd_qq_hh_r1[SQ_HH_W-1]}}, rsd_qq_hh_r1,
+           {(2 * HALF_W) {1'b0}}} +
+          {{(ENERGY_W + 1 - SQ_HL_W - HALF_W) {rsd_qq_hl_r1[SQ_HL_W-1]}}, rsd_qq_hl_r1,
+           {(HALF_W + 1) {1'b0}}} +
+          {{(ENERGY_W + 2 - SQ_LL_W) {rsd_qq_ll_r1[SQ_LL_W-1]}}, rsd_qq_ll_r1};
       reg signed [ENERGY_W+1:0] rsd_ii_r2;
       reg signed [ENERGY_W+1:0] rsd_qq_r2;
 
@@ -137,36 +147,49 @@ module nkr_che_resid #(
         rsd_energy_r3 <= rsd_energy_r2[ENERGY_W-1:0];
       end
 
-      // r4: partial products of |S|^2 * RECIP
+      // r4: partial products of |S|^2 * RECIP, |S|^2 in quarters
       wire [RECIP_W-1:0] rsd_recip_r3_one = rsd_recip_r3[LAYER*RECIP_W+:RECIP_W];
-      wire [X_HALF_W-1:0] rsd_x_hi_r3 = rsd_energy_r3[ENERGY_W-1:X_HALF_W];
-      wire [X_HALF_W-1:0] rsd_x_lo_r3 = rsd_energy_r3[X_HALF_W-1:0];
-      wire [X_HALF_W-1:0] rsd_r_hi_r3 = {
-        {(X_HALF_W - RECIP_HI_W) {1'b0}}, rsd_recip_r3_one[RECIP_W-1:RECIP_LO_W]
-      };
-      wire [X_HALF_W-1:0] rsd_r_lo_r3 = {
-        {(X_HALF_W - RECIP_LO_W) {1'b0}}, rsd_recip_r3_one[RECIP_LO_W-1:0]
-      };
-      reg [PROD_W-1:0] rsd_hh_r4;
-      reg [PROD_W-1:0] rsd_hl_r4;
-      reg [PROD_W-1:0] rsd_lh_r4;
-      reg [PROD_W-1:0] rsd_ll_r4;
+      wire [RECIP_W-RECIP_LO_W-1:0] rsd_r_hi_r3 = rsd_recip_r3_one[RECIP_W-1:RECIP_LO_W];
+      wire [RECIP_LO_W-1:0] rsd_r_lo_r3 = rsd_recip_r3_one[RECIP_LO_W-1:0];
+      reg [4*QPROD_W-1:0] rsd_ph_r4;
+      reg [4*QPROD_W-1:0] rsd_pl_r4;
+      integer quarter;
 
       always @(posedge clk) begin
-        rsd_hh_r4 <= rsd_x_hi_r3 * rsd_r_hi_r3;
-        rsd_hl_r4 <= rsd_x_hi_r3 * rsd_r_lo_r3;
-        rsd_lh_r4 <= rsd_x_lo_r3 * rsd_r_hi_r3;
-        rsd_ll_r4 <= rsd_x_lo_r3 * rsd_r_lo_r3;
+        for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+          rsd_ph_r4[quarter*QPROD_W+:QPROD_W] <= {{(QPROD_W - X_QUARTER_W) {1'b0}},
+              rsd_energy_r3[quarter*X_QUARTER_W+:X_QUARTER_W]} *
+              {{(QPROD_W - RECIP_HI_W) {1'b0}}, rsd_r_hi_r3};
+          rsd_pl_r4[quarter*QPROD_W+:QPROD_W] <= {{(QPROD_W - X_QUARTER_W) {1'b0}},
+              rsd_energy_r3[quarter*X_QUARTER_W+:X_QUARTER_W]} *
+              {{(QPROD_W - RECIP_LO_W) {1'b0}}, rsd_r_lo_r3};
+        end
       end
 
-      // r5: two pair sums, one add each
-      // The rounding half sits in the zero low bits of the high-low product.
+      // r5: two sums of four products, the upper one with the rounding half
+      wire [QPROD_W-1:0] rsd_ph3_r4 = rsd_ph_r4[3*QPROD_W+:QPROD_W];
+      wire [QPROD_W-1:0] rsd_pl3_r4 = rsd_pl_r4[3*QPROD_W+:QPROD_W];
+      wire [QPROD_W-1:0] rsd_ph2_r4 = rsd_ph_r4[2*QPROD_W+:QPROD_W];
+      wire [QPROD_W-1:0] rsd_pl2_r4 = rsd_pl_r4[2*QPROD_W+:QPROD_W];
+      wire [QPROD_W-1:0] rsd_ph1_r4 = rsd_ph_r4[QPROD_W+:QPROD_W];
+      wire [QPROD_W-1:0] rsd_pl1_r4 = rsd_pl_r4[QPROD_W+:QPROD_W];
+      wire [QPROD_W-1:0] rsd_ph0_r4 = rsd_ph_r4[0+:QPROD_W];
+      wire [QPROD_W-1:0] rsd_pl0_r4 = rsd_pl_r4[0+:QPROD_W];
       wire [TERM_FULL_W-1:0] rsd_upper_r4 =
-          {{(TERM_FULL_W - PROD_W - HH_SHIFT) {1'b0}}, rsd_hh_r4, {HH_SHIFT{1'b0}}} +
-          ({{(TERM_FULL_W - PROD_W - X_HALF_W) {1'b0}}, rsd_hl_r4, {X_HALF_W{1'b0}}} | ROUND_HALF);
+          {{(TERM_FULL_W - QPROD_W - 3 * X_QUARTER_W - RECIP_LO_W) {1'b0}}, rsd_ph3_r4,
+           {(3 * X_QUARTER_W + RECIP_LO_W) {1'b0}}} +
+          {{(TERM_FULL_W - QPROD_W - 3 * X_QUARTER_W) {1'b0}}, rsd_pl3_r4,
+           {(3 * X_QUARTER_W) {1'b0}}} +
+          {{(TERM_FULL_W - QPROD_W - 2 * X_QUARTER_W - RECIP_LO_W) {1'b0}}, rsd_ph2_r4,
+           {(2 * X_QUARTER_W + RECIP_LO_W) {1'b0}}} +
+          {{(TERM_FULL_W - QPROD_W - 2 * X_QUARTER_W) {1'b0}}, rsd_pl2_r4,
+           {(2 * X_QUARTER_W) {1'b0}}} + ROUND_HALF;
       wire [TERM_FULL_W-1:0] rsd_lower_r4 =
-          {{(TERM_FULL_W - PROD_W - RECIP_LO_W) {1'b0}}, rsd_lh_r4, {RECIP_LO_W{1'b0}}} +
-          {{(TERM_FULL_W - PROD_W) {1'b0}}, rsd_ll_r4};
+          {{(TERM_FULL_W - QPROD_W - X_QUARTER_W - RECIP_LO_W) {1'b0}}, rsd_ph1_r4,
+           {(X_QUARTER_W + RECIP_LO_W) {1'b0}}} +
+          {{(TERM_FULL_W - QPROD_W - X_QUARTER_W) {1'b0}}, rsd_pl1_r4, {X_QUARTER_W{1'b0}}} +
+          {{(TERM_FULL_W - QPROD_W - RECIP_LO_W) {1'b0}}, rsd_ph0_r4, {RECIP_LO_W{1'b0}}} +
+          {{(TERM_FULL_W - QPROD_W) {1'b0}}, rsd_pl0_r4};
       reg [TERM_FULL_W-1:0] rsd_upper_r5;
       reg [TERM_FULL_W-1:0] rsd_lower_r5;
 

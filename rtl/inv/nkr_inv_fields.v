@@ -2,7 +2,8 @@
 // nkr_inv_fields.v  Row fields: shifts, DL normalization, bias and SINR
 // ============================================================================
 // One row a cycle. Row values enter in cycle 0 and the fields are registered
-// at the end of cycle 14. A name ending in _cN is valid in cycle N. The bundle values are held by the caller for the whole pass.
+// at the end of cycle 14. A name ending in _cN is valid in cycle N. The bundle
+// values are held by the caller for the whole pass.
 
 module nkr_inv_fields #(
     parameter N      = 16,

@@ -99,8 +99,6 @@ module nkr_inv_rows #(
 
   localparam LANE_W = 2 * MANT_W + EXP_W + AUX_W;
   localparam FLT_W = 2 * MANT_W + EXP_W;
-  localparam ENTRIES = N * (N + 1) / 2;
-  localparam SLOT_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam BEAT_W = 1 + 1 + ROW_W + GRP_W + 3 + 3 * LANE_W + 2;
   localparam EF_DEPTH = 8;
   localparam EF_ADDR_W = 3;
@@ -133,15 +131,6 @@ module nkr_inv_rows #(
       nkr_inv_rows_layers_out_of_range u_bad_n ();
     end
   endgenerate
-
-  // Entry index of (i, j), i <= j, in the upper triangle row by row
-  function automatic integer entry_of;
-    input integer i;
-    input integer j;
-    begin
-      entry_of = i * N - (i * (i - 1)) / 2 + (j - i);
-    end
-  endfunction
 
   // --------------------------------------------------------------------------
   // Elastic FIFO and the pipeline stall
@@ -293,35 +282,8 @@ module nkr_inv_rows #(
   end
 
   // --------------------------------------------------------------------------
-  // D buffer, written negated so that it holds D = -T
+  // Capture entries, negated so that the buffer holds D = -T
   // --------------------------------------------------------------------------
-  // Three writes and seventeen reads a cycle, so the buffer is a register
-  // file built from flops, one register an entry, and not a RAM.
-  wire [FLT_W*ENTRIES-1:0] dbuf;
-  wire [7:0] cap_row_base[0:N-1];
-
-  genvar gr;
-  generate
-    for (gr = 0; gr < N; gr = gr + 1) begin : g_base
-      localparam integer BASE_I = gr * N - (gr * (gr - 1)) / 2;
-      assign cap_row_base[gr] = BASE_I[7:0];
-    end
-  endgenerate
-
-  // Slot numbers are 8 bits wide, the buffer needs SLOT_W of them
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] cap_slot[0:2];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar gs;
-  generate
-    for (gs = 0; gs < 3; gs = gs + 1) begin : g_slot
-      localparam integer GS_I = gs;
-      assign cap_slot[gs] = cap_row_base[cap_row] + 8'd3 * {{(8 - GRP_W) {1'b0}}, cap_grp} +
-          GS_I[7:0];
-    end
-  endgenerate
-
   wire [FLT_W-1:0] cap_entry[0:2];
   wire [3*AUX_W-1:0] unused_cap_aux;
 
@@ -334,26 +296,6 @@ module nkr_inv_rows #(
         -cap_lanes[gw*LANE_W+:MANT_W]
       };
       assign unused_cap_aux[gw*AUX_W+:AUX_W] = cap_lanes[gw*LANE_W+FLT_W+:AUX_W];
-    end
-  endgenerate
-
-  genvar ge;
-  generate
-    for (ge = 0; ge < ENTRIES; ge = ge + 1) begin : g_dbuf
-      localparam integer GE_I = ge;
-      localparam [SLOT_W-1:0] GE_SLOT = GE_I[SLOT_W-1:0];
-      reg     [FLT_W-1:0] dbuf_q;
-      integer             wl;
-
-      always @(posedge clk) begin
-        for (wl = 0; wl < 3; wl = wl + 1) begin
-          if (cap_beat && cap_lane_valid[wl] && cap_slot[wl][SLOT_W-1:0] == GE_SLOT) begin
-            dbuf_q <= cap_entry[wl];
-          end
-        end
-      end
-
-      assign dbuf[FLT_W*ge+:FLT_W] = dbuf_q;
     end
   endgenerate
 
@@ -389,6 +331,32 @@ module nkr_inv_rows #(
     end
   endgenerate
 
+  // --------------------------------------------------------------------------
+  // D buffer
+  // --------------------------------------------------------------------------
+  // A row is read one cycle ahead of its pass cycle, so the RAM latency
+  // leaves the pass timing as it was.
+  wire               dbuf_rd_en = ((cap_state_q == CAP_WAIT) && buf_free[cap_buf_q]) ||
+      ((cap_state_q == CAP_PASS) && (cap_pass_row_q != LAST_ROW));
+  wire [ROW_W-1:0] dbuf_rd_row = (cap_state_q == CAP_PASS) ? cap_pass_row_q + 1'b1 : {ROW_W{1'b0}};
+  wire [N*FLT_W-1:0] dbuf_row;
+
+  nkr_inv_dbuf #(
+      .N    (N),
+      .ROW_W(ROW_W),
+      .FLT_W(FLT_W)
+  ) u_dbuf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_lane_valid(cap_lane_valid & {3{cap_beat}}),
+      .wr_row       (cap_row),
+      .wr_col       ({cap_col[2], cap_col[1], cap_col[0]}),
+      .wr_entry     ({cap_entry[2], cap_entry[1], cap_entry[0]}),
+      .rd_en        (dbuf_rd_en),
+      .rd_row       (dbuf_rd_row),
+      .rd_data      (dbuf_row)
+  );
+
   function automatic signed [RE_W-1:0] max2;
     input signed [RE_W-1:0] a;
     input signed [RE_W-1:0] b;
@@ -396,6 +364,8 @@ module nkr_inv_rows #(
       max2 = (a > b) ? a : b;
     end
   endfunction
+
+  genvar gr;
 
   generate
     for (gr = 0; gr < N; gr = gr + 1) begin : g_rmax
@@ -510,23 +480,11 @@ module nkr_inv_rows #(
   genvar gj;
   generate
     for (gj = 0; gj < N; gj = gj + 1) begin : g_col
-      // Entry of (row, gj) for every row, a fixed table a lane
-      reg [FLT_W-1:0] col_d;
-      integer lr;
-
-      always @(*) begin
-        col_d = {FLT_W{1'b0}};
-        for (lr = 0; lr < N; lr = lr + 1) begin
-          if ($signed({{(32 - ROW_W) {1'b0}}, pr_row}) == lr) begin
-            col_d = (gj >= lr) ? dbuf[FLT_W*entry_of(lr, gj)+:FLT_W] :
-                dbuf[FLT_W*entry_of(gj, lr)+:FLT_W];
-          end
-        end
-      end
+      wire [FLT_W-1:0] col_d = dbuf_row[FLT_W*gj+:FLT_W];
 
       wire signed [MANT_W-1:0] d_re = col_d[MANT_W-1:0];
       wire signed [MANT_W-1:0] d_im_raw = col_d[MANT_W+:MANT_W];
-      wire signed [ EXP_W-1:0] d_exp = col_d[2*MANT_W+:EXP_W];
+      wire signed [EXP_W-1:0] d_exp = col_d[2*MANT_W+:EXP_W];
       localparam integer GJ_I = gj;
       wire d_on = pr_row_used && (GJ_I[4:0] < cx_keff_q) && ((|d_re) || (|d_im_raw));
       wire signed [MANT_W-1:0] d_im = (GJ_I[4:0] < pr_row_w) ? -d_im_raw : d_im_raw;
@@ -620,8 +578,7 @@ module nkr_inv_rows #(
   reg signed [EXP_W-1:0] pr_dll_exp_q[0:3];
   // The diagonal is real
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] pr_dll_slot = cap_row_base[pr_row];
-  wire [FLT_W-1:0] pr_dll = dbuf[FLT_W*pr_dll_slot[SLOT_W-1:0]+:FLT_W];
+  wire [FLT_W-1:0] pr_dll = dbuf_row[FLT_W*pr_row+:FLT_W];
   /* verilator lint_on UNUSEDSIGNAL */
   integer pk;
 

@@ -5,6 +5,10 @@
 // index order of this step, so the pivot row comes first. Every register
 // advances only with en, the stall of the whole inverter pipeline.
 
+// Kept as its own module in synthesis. Flattened, the constant bits of the
+// header and lane registers pass through all sixteen steps one register a
+// Yosys optimization round, and the unit did not get through synthesis.
+(* keep_hierarchy *)
 module nkr_inv_stage #(
     parameter N      = 16,
     parameter STAGE  = 0,
