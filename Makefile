@@ -19,8 +19,8 @@ VERIBLE_FORMAT ?= verible-verilog-format
 # Yosys and the flow hang in abc under a long TMPDIR.
 export TMPDIR  := /tmp
 
-.PHONY: all accept lint test elab formal mutants mutants-draw synth synth-probe flow_home model \
-        numerics format-check clean FORCE
+.PHONY: all accept lint test elab coverage formal formal-ci mutants mutants-draw synth synth-probe pnr \
+        flow_home model numerics format-check clean FORCE
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -95,6 +95,18 @@ format-check:
 # test with its own testbench. A run is named test/build/seed.
 RUNS        := $(shell dv/bin/list_runs)
 CI_RUNS     := $(patsubst ci/%,%,$(filter ci/%,$(RUNS)))
+
+# make -j starts the runs, and the builds they need, in the order of this
+# list. The longest runs go first, then the other runs of the slowest builds,
+# so that short runs fill the end. The lists hold measured figures and only
+# set the order.
+SLOW_TESTS  := accuracy che reconfig frame_wrap tree_drop tree_identity tree_quad edge_bundles \
+               bad_input corners
+SLOW_BUILDS := a128_l16_c1 a16_l4_c4 a64_l16_c2 a32_l8_c1 a16_l4_c2 a64_l16_c1
+runs_on      = $(foreach run,$(2),$(if $(filter $(1),$(word 2,$(subst /, ,$(run)))),$(run)))
+SLOW_RUNS   := $(foreach test,$(SLOW_TESTS),$(filter $(test)/%,$(CI_RUNS)))
+SLOW_RUNS   += $(foreach build,$(SLOW_BUILDS),$(filter-out $(SLOW_RUNS),$(call runs_on,$(build),$(CI_RUNS))))
+CI_RUNS     := $(SLOW_RUNS) $(filter-out $(SLOW_RUNS),$(CI_RUNS))
 ACCEPT_RUNS := $(patsubst accept/%,%,$(filter accept/%,$(RUNS)))
 UNIT_TESTS  := $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
 
@@ -155,7 +167,9 @@ $(BUILD_DIR)/unit/%/build.log: FORCE
 $(NUMPY_RESULT): FORCE
 	@mkdir -p $(@D)
 	@if python3 dv/model/check_numpy.py > $(@D)/numpy.log 2>&1; then \
-	  echo "PASS numpy:1" | tee $@; else echo "FAIL numpy:1 (see $(@D)/numpy.log)" | tee $@; fi
+	  echo "PASS numpy:1" | tee $@; else \
+	  echo "FAIL numpy:1 ($$(tail -n 1 $(@D)/numpy.log 2>/dev/null || echo no log written), see $(@D)/numpy.log)" \
+	  | tee $@; fi
 
 # ----------------------------------------------------------------------------
 # Mutants
@@ -166,13 +180,17 @@ $(NUMPY_RESULT): FORCE
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANTS        := $(shell awk -F'\t' '/^M[0-9]/ { print $$1 }' $(MUTANT_TABLE) 2>/dev/null)
 MUTANT_UNITS   := $(sort $(shell awk -F'\t' '/^M[0-9]/ { print $$8 }' $(MUTANT_TABLE) 2>/dev/null))
-MUTANT_TIMEOUT ?= 300
+# A mutant that stalls a unit test can run it to its cycle watchdog, which
+# takes the dl test about 100 s of CPU time.
+MUTANT_TIMEOUT ?= 600
 export MUTANT_TIMEOUT
 
 last_build     = $(word 2,$(subst /, ,$(lastword $(call runs_of,$(1),$(CI_RUNS)))))
 MUTANT_BASE    := $(foreach unit,$(MUTANT_UNITS),$(filter $(unit)/$(call last_build,$(unit))/%,$(CI_RUNS)))
 
-mutants: $(MUTANTS:%=$(BUILD_DIR)/mutants/%/result) $(call run_results,$(MUTANT_BASE))
+# The unmutated runs come first, so that make -j starts them ahead of the
+# mutants.
+mutants: $(call run_results,$(MUTANT_BASE)) $(MUTANTS:%=$(BUILD_DIR)/mutants/%/result)
 	@dv/mutants/report $(BUILD_DIR)/mutants $(call run_results,$(MUTANT_BASE))
 
 $(BUILD_DIR)/mutants/%/result: FORCE
@@ -182,12 +200,64 @@ mutants-draw:
 	@dv/mutants/draw $(BUILD_DIR)/mutants
 
 # ----------------------------------------------------------------------------
-# Formal proofs (outside CI)
+# Coverage
 # ----------------------------------------------------------------------------
+# The CI runs of the builds below, run again on a --coverage build of each.
+# Every unit is placed in both, and only the two-chip build has its tree
+# port in use. Instances of a module count as one, so a point is covered when
+# any instance reaches it. The floors follow the requirements: 90% of lines
+# and of branches, and every cover point of the bound checkers. Toggle
+# coverage is listed with no floor.
+COVERAGE_BUILDS := a16_l4_c1 a16_l4_c2
+COVERAGE_DIR    := $(BUILD_DIR)/coverage
+COVERAGE_RUNS   := $(foreach build,$(COVERAGE_BUILDS),$(call runs_on,$(build),$(CI_RUNS)))
+COVERAGE_UNITS  := ing che seq wst gram inv wgen mac post dl link common top
+COVERAGE_FLOORS := line=90 branch=90 cover=100
+
+# These generated constant tables hold one case item an entry, so an unread
+# entry is data and not logic.
+COVERAGE_EXCLUDE := rtl/che/nkr_che_divmod_rom.v rtl/che/nkr_che_recip_rom.v \
+                    rtl/common/nkr_rsqrt_rom.v
+VERILATOR_COV   ?= verilator_coverage
+
+# The data file of each run is kept compressed, at about a thirtieth of its
+# 100 MB, because the CI disk is small.
+COVERAGE_DATA := $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/coverage.dat.gz)
+
+coverage: $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/result)
+	@status=0; $(call summarize,$^) || status=1; \
+	  for file in $(COVERAGE_DATA); do \
+	    [[ -f $$file ]] || { echo "FAIL coverage: $$file is missing"; status=1; }; done; \
+	  $(VERILATOR_COV) --write $(COVERAGE_DIR)/coverage.dat \
+	    $(foreach file,$(COVERAGE_DATA),<(gunzip -c $(file))) || status=1; \
+	  dv/bin/coverage_summary $(COVERAGE_DIR)/coverage.dat --units $(COVERAGE_UNITS) \
+	    $(COVERAGE_FLOORS:%=--floor %) $(COVERAGE_EXCLUDE:%=--exclude %) --known $(KNOWN_FAILURES) \
+	    > $(COVERAGE_DIR)/coverage.txt || status=1; \
+	  cat $(COVERAGE_DIR)/coverage.txt; rm -f $(COVERAGE_DIR)/coverage.dat $(COVERAGE_DATA); \
+	  exit $$status
+
+$(COVERAGE_DIR)/%/result: $$(COVERAGE_DIR)/top/$$(word 2,$$(subst /, ,$$*))/build.log FORCE
+	@rm -f $(@D)/coverage.dat.gz
+	@NKR_RUN_ARGS=+verilator+coverage+file+$(@D)/coverage.dat \
+	  dv/bin/run_test $* $(COVERAGE_DIR)/top/$(word 2,$(subst /, ,$*)) $(@D) $(KNOWN_FAILURES)
+	@if [[ -f $(@D)/coverage.dat ]]; then gzip -f $(@D)/coverage.dat; fi
+
+$(COVERAGE_DIR)/top/%/build.log: FORCE
+	@NKR_VERILATOR="$(NKR_VERILATOR) --coverage" dv/bin/build_tb top $* $(@D)
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+# formal runs every proof at its full depth, outside CI. formal-ci runs the
+# bounded forms of formal/ci in CI.
 SBY          ?= sby
-FORMAL_JOBS  := $(patsubst formal/%.sby,%,$(wildcard formal/*/*.sby))
+FORMAL_JOBS  := $(patsubst formal/%.sby,%,$(filter-out formal/ci/%,$(wildcard formal/*/*.sby)))
+FORMAL_CI    := $(patsubst formal/%.sby,%,$(wildcard formal/ci/*.sby))
 
 formal: $(FORMAL_JOBS:%=$(BUILD_DIR)/formal/%.result)
+	@$(call summarize,$^)
+
+formal-ci: $(FORMAL_CI:%=$(BUILD_DIR)/formal/%.result)
 	@$(call summarize,$^)
 
 # sby exits with 0 only when every task ends in PASS, so an UNKNOWN, ERROR or
@@ -196,8 +266,10 @@ $(BUILD_DIR)/formal/%.result: formal/%.sby FORCE
 	@mkdir -p $(@D)
 	@if ! command -v $(SBY) >/dev/null; then echo "FAIL formal/$* ($(SBY) is not on PATH)" | tee $@; \
 	elif (cd $(<D) && $(SBY) -f --prefix $(abspath $(basename $@)) $(<F)) > $(basename $@).log 2>&1; \
-	  then echo "PASS formal/$*" | tee $@; \
-	  else echo "FAIL formal/$* ($$(tail -1 $(basename $@).log | cut -c1-60), see $(basename $@).log)" | tee $@; fi
+	  then echo "PASS formal/$* ($$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))/\1 s/p' \
+	    $(basename $@)/logfile.txt | tail -1))" | tee $@; \
+	  else echo "FAIL formal/$* ($$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(basename $@).log | tail -1 | \
+	    grep . || echo no result), see $(basename $@).log)" | tee $@; fi
 
 # ----------------------------------------------------------------------------
 # Inverter numerics study and model cross-check (outside CI, about 12 min)
@@ -277,6 +349,26 @@ $(SYNTH_DIR)/rows/%: $(FILELIST) flow_home FORCE
 	  END { printf "%9.0f %8.0f\n", wall, peak }' $(SYNTH_DIR)/$*.time $(SYNTH_DIR)/$*.timing.time \
 	  > $(SYNTH_DIR)/$*.cost
 	@paste -d ' ' $(call synth_report,$*)/synth_row.txt $(SYNTH_DIR)/$*.cost > $@
+
+# Layout of one unit at full size through detailed routing and the finish
+# stage, with the same settings and port budgets as synthesis. One layout of
+# a small unit takes about an hour and 7 GB.
+PNR_UNIT ?= seq
+PNR_DIR  := $(BUILD_DIR)/pnr
+pnr_flow  = $(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
+  DESIGN_NAME=nkr_$(1) NKR_LAYERS=$(call synth_layers,$(1)) FLOW_VARIANT=pnr
+
+pnr: $(FILELIST) flow_home
+	@mkdir -p $(PNR_DIR)
+	@rm -rf $(foreach d,logs objects reports results,$(PNR_DIR)/$(d)/asap7/nkr_$(PNR_UNIT)/pnr)
+	@echo "layout of $(PNR_UNIT) at $(call synth_layers,$(PNR_UNIT)) layers"
+	@/usr/bin/time -v -o $(PNR_DIR)/$(PNR_UNIT).time $(call pnr_flow,$(PNR_UNIT)) finish \
+	  > $(PNR_DIR)/$(PNR_UNIT).log 2>&1 \
+	  || { echo "layout of $(PNR_UNIT) failed, see $(PNR_DIR)/$(PNR_UNIT).log" >&2; exit 1; }
+	@printf "%-6s %8s %9s %8s %7s %5s %8s %7s %7s\n" unit cells area_um2 setup_ps hold_ps drc \
+	  power_mw wall_s peak_mb
+	@python3 syn/pnr_row.py $(PNR_UNIT) $(PNR_DIR)/logs/asap7/nkr_$(PNR_UNIT)/pnr \
+	  $(PNR_DIR)/$(PNR_UNIT).time | tee $(PNR_DIR)/$(PNR_UNIT).row
 
 # Arithmetic timing probes: each probe through synthesis and floorplan in
 # each flow variant, then one table row a pipeline stage.

@@ -42,30 +42,39 @@ module nkr_che_chk #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
+
+  logic in_reset_q;
+  logic checks_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_seen_q <= 1'b1;
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
     end else begin
-      reset_seen_q <= 1'b0;
+      in_reset_q <= 1'b0;
     end
   end
 
+  assign checks_off = !reset_seen || in_reset_q;
+
   a_reset_closed :
-  assert property (@(posedge clk) reset_seen_q |-> !che_pil_ack && !che_alloc_valid &&
+  assert property (@(posedge clk) reset_seen && in_reset_q |-> !che_pil_ack && !che_alloc_valid &&
                    !che_wr_valid && !che_done_valid && che_err == '0 && che_cnt == '0);
 
   // --------------------------------------------------------------------------
   // Table port
   // --------------------------------------------------------------------------
   a_ack_requested :
-  assert property (@(posedge clk) disable iff (reset_seen_q) che_pil_ack |-> $past(seq_pil_req));
+  assert property (@(posedge clk) disable iff (checks_off) che_pil_ack |-> $past(seq_pil_req));
 
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (reset_seen_q) che_pil_ack |=> !che_pil_ack);
+  assert property (@(posedge clk) disable iff (checks_off) che_pil_ack |=> !che_pil_ack);
 
   // --------------------------------------------------------------------------
   // Weight store
@@ -83,22 +92,22 @@ module nkr_che_chk #(
   end
 
   a_done_allocated :
-  assert property (@(posedge clk) disable iff (reset_seen_q) che_done_valid |-> open_allocs > 0);
+  assert property (@(posedge clk) disable iff (checks_off) che_done_valid |-> open_allocs > 0);
 
   a_allocs_bounded :
-  assert property (@(posedge clk) disable iff (reset_seen_q) open_allocs <= 4);
+  assert property (@(posedge clk) disable iff (checks_off) open_allocs <= 4);
 
   a_answer_timing :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wst_alloc_done |-> $past(
+  assert property (@(posedge clk) disable iff (checks_off) wst_alloc_done |-> $past(
       che_alloc_valid, 2
   ));
 
   a_quad_range :
-  assert property (@(posedge clk) disable iff (reset_seen_q) che_wr_valid |-> int'(che_wr_quad) <
+  assert property (@(posedge clk) disable iff (checks_off) che_wr_valid |-> int'(che_wr_quad) <
                    NKR_QUADS);
 
   a_no_slot_invalid :
-  assert property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
+  assert property (@(posedge clk) disable iff (checks_off) che_done_valid &&
                    che_done_flags[NKR_BF_NO_SLOT] |-> che_done_flags[NKR_BF_INVALID]);
 
   // The weight store dates the bundle timeout from che_done, so a valid
@@ -117,53 +126,53 @@ module nkr_che_chk #(
   end
 
   a_done_latency :
-  assert property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
+  assert property (@(posedge clk) disable iff (checks_off) che_done_valid &&
                    !che_done_flags[NKR_BF_INVALID] |-> bundle_end_history[NKR_CHE_DONE_LAT-1]);
 
   a_err_bits :
-  assert property (@(posedge clk) disable iff (reset_seen_q) (che_err & ~ERR_USED) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (che_err & ~ERR_USED) == '0);
 
   a_cnt_bits :
-  assert property (@(posedge clk) disable iff (reset_seen_q) (che_cnt & ~CNT_USED) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (che_cnt & ~CNT_USED) == '0);
 
   // --------------------------------------------------------------------------
   // Contexts and buffers
   // --------------------------------------------------------------------------
   a_ring_bounded :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ring_used <= 3'd4);
+  assert property (@(posedge clk) disable iff (checks_off) ring_used <= 3'd4);
 
   a_read_owned_buffer :
-  assert property (@(posedge clk) disable iff (reset_seen_q) fin_read |-> buf_busy[fin_buf]);
+  assert property (@(posedge clk) disable iff (checks_off) fin_read |-> buf_busy[fin_buf]);
 
   a_buffer_one_user :
-  assert property (@(posedge clk) disable iff (reset_seen_q) fin_read && acc_read |->
+  assert property (@(posedge clk) disable iff (checks_off) fin_read && acc_read |->
                    fin_buf != acc_buf);
 
   // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
   c_both_buffers :
-  cover property (@(posedge clk) disable iff (reset_seen_q) buf_busy == 2'b11);
+  cover property (@(posedge clk) disable iff (checks_off) buf_busy == 2'b11);
 
   c_read_while_accumulating :
-  cover property (@(posedge clk) disable iff (reset_seen_q) fin_read && acc_read);
+  cover property (@(posedge clk) disable iff (checks_off) fin_read && acc_read);
 
   c_truncated :
-  cover property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
+  cover property (@(posedge clk) disable iff (checks_off) che_done_valid &&
                   che_done_flags[NKR_BF_INVALID] && !che_done_flags[NKR_BF_NO_SLOT]);
 
   c_pilot_unset :
-  cover property (@(posedge clk) disable iff (reset_seen_q) che_err[NKR_ERR_PILOT_UNSET]);
+  cover property (@(posedge clk) disable iff (checks_off) che_err[NKR_ERR_PILOT_UNSET]);
 
   c_est_sat :
-  cover property (@(posedge clk) disable iff (reset_seen_q) che_done_valid &&
+  cover property (@(posedge clk) disable iff (checks_off) che_done_valid &&
                   che_done_flags[NKR_BF_EST_SAT]);
 
   c_access_in_traffic :
-  cover property (@(posedge clk) disable iff (reset_seen_q) che_pil_ack && ing_pil_valid);
+  cover property (@(posedge clk) disable iff (checks_off) che_pil_ack && ing_pil_valid);
 
   c_symbol_start :
-  cover property (@(posedge clk) disable iff (reset_seen_q) ing_sym_start && !ing_pil_valid);
+  cover property (@(posedge clk) disable iff (checks_off) ing_sym_start && !ing_pil_valid);
 
 endmodule
 

@@ -33,8 +33,8 @@ module nkr_dl_chk #(
     input logic         seq_cal_req,
     input logic         dl_cal_ack,
     // Internal state
-    input logic [  1:0] run_state,
-    input logic         run_valid,
+    input logic         issue_weights,
+    input logic         load_busy,
     input int           credit,
     input logic         out_wr_valid,
     input logic         out_wr_ready,
@@ -43,23 +43,33 @@ module nkr_dl_chk #(
 );
 
   localparam int OUT_DEPTH = 16;
-  localparam logic [1:0] RUN_WAIT = 2'd1;
-  localparam logic [1:0] RUN_READY = 2'd2;
 
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
+  logic in_reset_q;
+  logic checks_off;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
-    else reset_seen_q <= 1'b0;
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
+    end else begin
+      in_reset_q <= 1'b0;
+    end
   end
 
+  assign checks_off = !reset_seen || in_reset_q;
+
   a_reset_closed :
-  assert property (@(posedge clk) reset_seen_q |-> !dl_in_tready && !dl_up_dl_ready
+  assert property (@(posedge clk) reset_seen && in_reset_q |-> !dl_in_tready && !dl_up_dl_ready
       && !dl_out_tvalid && !dl_dn_valid && !dl_mac_valid && !dl_mac_ld_valid
       && !dl_pin_bind_valid);
 
@@ -67,7 +77,7 @@ module nkr_dl_chk #(
   // Stream handshakes
   // --------------------------------------------------------------------------
   a_out_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       dl_out_tvalid && !dl_out_tready |=> dl_out_tvalid && $stable(
       dl_out_tdata
   ) && $stable(
@@ -77,7 +87,7 @@ module nkr_dl_chk #(
   ));
 
   a_dn_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       dl_dn_valid && !lnk_dn_dl_ready |=> dl_dn_valid && $stable(
       dl_dn_data
   ) && $stable(
@@ -85,36 +95,35 @@ module nkr_dl_chk #(
   ));
 
   a_input_at_root :
-  assert property (@(posedge clk) disable iff (reset_seen_q) !cfg_root |-> !dl_in_tready);
+  assert property (@(posedge clk) disable iff (checks_off) !cfg_root |-> !dl_in_tready);
 
   a_frames_off_root :
-  assert property (@(posedge clk) disable iff (reset_seen_q) cfg_root |-> !dl_up_dl_ready);
+  assert property (@(posedge clk) disable iff (checks_off) cfg_root |-> !dl_up_dl_ready);
 
   a_cal_one_ack :
-  assert property (@(posedge clk) disable iff (reset_seen_q) dl_cal_ack |-> seq_cal_req);
+  assert property (@(posedge clk) disable iff (checks_off) dl_cal_ack |-> seq_cal_req);
 
   // --------------------------------------------------------------------------
   // Output FIFO and credits
   // --------------------------------------------------------------------------
   a_out_fifo_room :
-  assert property (@(posedge clk) disable iff (reset_seen_q) out_wr_valid |-> out_wr_ready);
+  assert property (@(posedge clk) disable iff (checks_off) out_wr_valid |-> out_wr_ready);
 
   a_credit_range :
-  assert property (@(posedge clk) disable iff (reset_seen_q) credit >= 0 && credit <= OUT_DEPTH);
+  assert property (@(posedge clk) disable iff (checks_off) credit >= 0 && credit <= OUT_DEPTH);
 
   // --------------------------------------------------------------------------
   // Runs and pins
   // --------------------------------------------------------------------------
   a_beat_with_weights :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
-      dl_mac_valid && !dl_mac_zero |-> run_valid && run_state == RUN_READY);
+  assert property (@(posedge clk) disable iff (checks_off)
+      dl_mac_valid && !dl_mac_zero |-> issue_weights);
 
-  a_load_for_open_run :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
-      dl_mac_ld_valid |-> run_valid && run_state != RUN_WAIT);
+  a_one_load :
+  assert property (@(posedge clk) disable iff (checks_off) dl_mac_ld_valid |-> !load_busy);
 
   a_pin_ports_apart :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       !(dl_pin_unpin_valid && dl_pin_release_valid));
 
   logic ctx_free_q;
@@ -122,10 +131,10 @@ module nkr_dl_chk #(
   always @(posedge clk) ctx_free_q <= !(ctx_next ? ctx_busy[1] : ctx_busy[0]);
 
   a_bind_free_context :
-  assert property (@(posedge clk) disable iff (reset_seen_q) dl_pin_bind_valid |-> ctx_free_q);
+  assert property (@(posedge clk) disable iff (checks_off) dl_pin_bind_valid |-> ctx_free_q);
 
   a_one_bind :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       dl_pin_bind_valid |=> !dl_pin_bind_valid);
 
   // --------------------------------------------------------------------------
@@ -139,7 +148,7 @@ module nkr_dl_chk #(
   end
 
   a_no_beat_lost :
-  assert property (@(posedge clk) disable iff (reset_seen_q) in_flight >= 0 && in_flight <= 6);
+  assert property (@(posedge clk) disable iff (checks_off) in_flight >= 0 && in_flight <= 6);
 
 endmodule
 
@@ -173,8 +182,8 @@ bind nkr_dl nkr_dl_chk #(
     .mac_dl_valid        (mac_dl_valid),
     .seq_cal_req         (seq_cal_req),
     .dl_cal_ack          (dl_cal_ack),
-    .run_state           (u_run.dl_run_state_q),
-    .run_valid           (u_run.dl_run_valid_q),
+    .issue_weights       (u_run.dl_is_weights),
+    .load_busy           (u_run.dl_ld_busy_q),
     .credit              (int'(u_run.dl_credit_q)),
     .out_wr_valid        (u_out.dl_c3_v_q),
     .out_wr_ready        (u_out.dl_fifo_wr_ready),

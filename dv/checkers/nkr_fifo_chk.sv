@@ -51,31 +51,36 @@ module nkr_fifo_chk #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  // reset_seen_q is high from time zero and in reset, up to the first rising
-  // edge after reset. Properties use it instead of rst_n, because Verilator
-  // flags a reset net that is both sampled at the clock and used
-  // asynchronously. It starts high because a two-state simulator sees no
-  // falling edge on a reset that is low from time zero.
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
+
+  logic in_reset_q;
+  logic checks_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_seen_q <= 1'b1;
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
     end else begin
-      reset_seen_q <= 1'b0;
+      in_reset_q <= 1'b0;
     end
   end
+
+  assign checks_off = !reset_seen || in_reset_q;
 
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (reset_seen_q);
+  default disable iff (checks_off);
 
   // The only property that runs in reset
   a_reset_closed :
-  assert property (disable iff (1'b0) reset_seen_q |-> !wr_ready && !rd_valid && count == '0);
+  assert property (disable iff (1'b0)
+      reset_seen && in_reset_q |-> !wr_ready && !rd_valid && count == '0);
 
   // --------------------------------------------------------------------------
   // Occupancy and flags

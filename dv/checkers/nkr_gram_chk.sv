@@ -46,17 +46,26 @@ module nkr_gram_chk #(
   localparam logic [31:0] ERR_USED = (32'd1 << 6) | (32'd1 << 7) | (32'd1 << 17) | (32'd1 << 21);
   localparam logic [15:0] CNT_USED = 16'd1 << 7;
 
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
+
+  logic in_reset_q;
+  logic checks_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_seen_q <= 1'b1;
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
     end else begin
-      reset_seen_q <= 1'b0;
+      in_reset_q <= 1'b0;
     end
   end
+
+  assign checks_off = !reset_seen || in_reset_q;
 
   // --------------------------------------------------------------------------
   // Output frames
@@ -97,18 +106,24 @@ module nkr_gram_chk #(
     end
   end
 
+  // A child frame streamed upward is cut short when the child's own frame
+  // ends early or stalls past the child timeout, so last may come early.
   a_out_last_place :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
-      out_valid |-> out_last == (out_beat == GB_BEATS));
+  assert property (@(posedge clk) disable iff (checks_off)
+      out_valid |-> out_beat <= GB_BEATS && (out_beat != GB_BEATS || out_last)
+                    && (!out_last || out_beat >= 1));
+
+  cover property (@(posedge clk) disable iff (checks_off)
+      out_valid && out_ready && out_last && out_beat < GB_BEATS);
 
   a_out_order :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && out_beat == 0 && prev_valid |-> key_older(
       prev_key, out_key
   ));
 
   a_out_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ) && $stable(
@@ -116,7 +131,7 @@ module nkr_gram_chk #(
   ));
 
   a_out_one_port :
-  assert property (@(posedge clk) disable iff (reset_seen_q) !(gram_inv_valid && gram_up_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !(gram_inv_valid && gram_up_valid));
 
   // --------------------------------------------------------------------------
   // Store reads
@@ -132,7 +147,7 @@ module nkr_gram_chk #(
   end
 
   a_read_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       gram_rd_req && !wst_gram_rd_gnt |=> gram_rd_req && $stable(
       gram_rd_slot
   ) && $stable(
@@ -140,25 +155,25 @@ module nkr_gram_chk #(
   ));
 
   a_one_read_in_flight :
-  assert property (@(posedge clk) disable iff (reset_seen_q) reads_out <= 1 &&
+  assert property (@(posedge clk) disable iff (checks_off) reads_out <= 1 &&
       (!gram_rd_req || reads_out == 0));
 
   // --------------------------------------------------------------------------
   // Queue and shadow
   // --------------------------------------------------------------------------
   a_queue_room :
-  assert property (@(posedge clk) disable iff (reset_seen_q) che_done_valid |-> queue_wr_ready);
+  assert property (@(posedge clk) disable iff (checks_off) che_done_valid |-> queue_wr_ready);
 
   // The reader starts a bundle only if the shadow has drained by the time
   // its last row arrives
   a_shadow_free :
-  assert property (@(posedge clk) disable iff (reset_seen_q) shadow_load |-> !drain_valid);
+  assert property (@(posedge clk) disable iff (checks_off) shadow_load |-> !drain_valid);
 
   // --------------------------------------------------------------------------
   // Child streams
   // --------------------------------------------------------------------------
   a_c0_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       lnk_c0_gram_valid && !gram_c0_ready |=> lnk_c0_gram_valid && $stable(
       lnk_c0_gram_data
   ) && $stable(
@@ -166,7 +181,7 @@ module nkr_gram_chk #(
   ));
 
   a_c1_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       lnk_c1_gram_valid && !gram_c1_ready |=> lnk_c1_gram_valid && $stable(
       lnk_c1_gram_data
   ) && $stable(
@@ -174,24 +189,24 @@ module nkr_gram_chk #(
   ));
 
   a_err_bits :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       (gram_err & ~ERR_USED) == '0 && (gram_cnt & ~CNT_USED) == '0);
 
   a_reset_quiet :
-  assert property (@(posedge clk) reset_seen_q |-> !gram_rd_req && !gram_c0_ready &&
+  assert property (@(posedge clk) reset_seen && in_reset_q |-> !gram_rd_req && !gram_c0_ready &&
       !gram_c1_ready && !gram_inv_valid && !gram_up_valid && !gram_taken_valid);
 
   // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
   c_merge_full :
-  cover property (@(posedge clk) disable iff (reset_seen_q) merge_open == 4'hF);
+  cover property (@(posedge clk) disable iff (checks_off) merge_open == 4'hF);
 
   c_child_timeout :
-  cover property (@(posedge clk) disable iff (reset_seen_q) gram_err[6]);
+  cover property (@(posedge clk) disable iff (checks_off) gram_err[6]);
 
   c_stale :
-  cover property (@(posedge clk) disable iff (reset_seen_q) gram_cnt[7]);
+  cover property (@(posedge clk) disable iff (checks_off) gram_cnt[7]);
 
 endmodule
 

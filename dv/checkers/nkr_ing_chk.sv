@@ -44,29 +44,36 @@ module nkr_ing_chk #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  // reset_seen_q is high from time zero and in reset, up to the first rising
-  // edge after reset.
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
+
+  logic in_reset_q;
+  logic checks_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_seen_q <= 1'b1;
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
     end else begin
-      reset_seen_q <= 1'b0;
+      in_reset_q <= 1'b0;
     end
   end
 
+  assign checks_off = !reset_seen || in_reset_q;
+
   a_reset_closed :
-  assert property (@(posedge clk) reset_seen_q |-> !ul_in_tready && !ing_pil_valid &&
+  assert property (@(posedge clk) reset_seen && in_reset_q |-> !ul_in_tready && !ing_pil_valid &&
                    !ing_dat_valid && !ing_slot_start && ing_err == '0 && ing_cnt == '0);
 
   a_never_stalled :
-  assert property (@(posedge clk) disable iff (reset_seen_q) $past(
+  assert property (@(posedge clk) disable iff (checks_off) $past(
       rst_n
   ) && !$past(
-      reset_seen_q
+      in_reset_q
   ) |-> ul_in_tready);
 
   // --------------------------------------------------------------------------
@@ -87,7 +94,7 @@ module nkr_ing_chk #(
   // The design takes the tag of an RE from its first beat only, so a tag
   // that changes inside an RE is an input fault it cannot flag.
   a_in_tag_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ul_in_tvalid && ul_in_tready &&
+  assert property (@(posedge clk) disable iff (checks_off) ul_in_tvalid && ul_in_tready &&
                    in_open_q |-> ul_in_tag == in_tag_q);
 
   // --------------------------------------------------------------------------
@@ -106,32 +113,32 @@ module nkr_ing_chk #(
   end
 
   a_pil_beat_order :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ing_pil_valid |-> int'(
+  assert property (@(posedge clk) disable iff (checks_off) ing_pil_valid |-> int'(
       ing_pil_beat
   ) == pil_next_beat);
 
   a_pil_last_beat :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ing_pil_valid |-> ing_pil_last == (int'(
+  assert property (@(posedge clk) disable iff (checks_off) ing_pil_valid |-> ing_pil_last == (int'(
       ing_pil_beat
   ) == NKR_BEATS - 1));
 
   a_pil_tag_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ing_pil_valid && pil_next_beat != 0
+  assert property (@(posedge clk) disable iff (checks_off) ing_pil_valid && pil_next_beat != 0
                    |-> ing_pil_tag == pil_tag_q);
 
   a_pil_markers_apart :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ing_pil_valid |-> !(
+  assert property (@(posedge clk) disable iff (checks_off) ing_pil_valid |-> !(
       ing_pil_bundle_first && ing_pil_bundle_last));
 
   // --------------------------------------------------------------------------
   // Data REs
   // --------------------------------------------------------------------------
   a_dat_valid_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ing_dat_valid && !mac_dat_ready |=>
+  assert property (@(posedge clk) disable iff (checks_off) ing_dat_valid && !mac_dat_ready |=>
                    ing_dat_valid);
 
   a_dat_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ing_dat_valid && !mac_dat_ready |=>
+  assert property (@(posedge clk) disable iff (checks_off) ing_dat_valid && !mac_dat_ready |=>
                    $stable(
       ing_dat_data
   ) && $stable(
@@ -143,12 +150,12 @@ module nkr_ing_chk #(
   ));
 
   a_dat_last_beat :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ing_dat_valid |-> ing_dat_last == (int'(
+  assert property (@(posedge clk) disable iff (checks_off) ing_dat_valid |-> ing_dat_last == (int'(
       ing_dat_beat
   ) == NKR_BEATS - 1));
 
   a_dat_flags_known :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ing_dat_valid |-> (ing_dat_flags & ~(
+  assert property (@(posedge clk) disable iff (checks_off) ing_dat_valid |-> (ing_dat_flags & ~(
       (16'd1 << NKR_FL_NO_WEIGHTS) | (16'd1 << NKR_FL_FRAMING) | (16'd1 << NKR_FL_IN_SAT) |
       (16'd1 << NKR_FL_RANGE))) == 16'd0);
 
@@ -156,38 +163,38 @@ module nkr_ing_chk #(
   // Status
   // --------------------------------------------------------------------------
   a_err_bits :
-  assert property (@(posedge clk) disable iff (reset_seen_q) (ing_err & ~ERR_USED) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (ing_err & ~ERR_USED) == '0);
 
   a_cnt_bits :
-  assert property (@(posedge clk) disable iff (reset_seen_q) (ing_cnt & ~CNT_USED) == '0);
+  assert property (@(posedge clk) disable iff (checks_off) (ing_cnt & ~CNT_USED) == '0);
 
   a_overflow_counted :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ing_err[NKR_ERR_FIFO_OVF] ==
+  assert property (@(posedge clk) disable iff (checks_off) ing_err[NKR_ERR_FIFO_OVF] ==
                    ing_cnt[NKR_CNT_FIFO_OVF]);
 
   // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
   c_slot_start :
-  cover property (@(posedge clk) disable iff (reset_seen_q) ing_slot_start);
+  cover property (@(posedge clk) disable iff (checks_off) ing_slot_start);
 
   c_dat_stall :
-  cover property (@(posedge clk) disable iff (reset_seen_q) ing_dat_valid && !mac_dat_ready);
+  cover property (@(posedge clk) disable iff (checks_off) ing_dat_valid && !mac_dat_ready);
 
   c_overflow :
-  cover property (@(posedge clk) disable iff (reset_seen_q) ing_cnt[NKR_CNT_FIFO_OVF]);
+  cover property (@(posedge clk) disable iff (checks_off) ing_cnt[NKR_CNT_FIFO_OVF]);
 
   c_framing :
-  cover property (@(posedge clk) disable iff (reset_seen_q) ing_cnt[NKR_CNT_FRAMING]);
+  cover property (@(posedge clk) disable iff (checks_off) ing_cnt[NKR_CNT_FRAMING]);
 
   c_power :
-  cover property (@(posedge clk) disable iff (reset_seen_q) ing_pwr_valid);
+  cover property (@(posedge clk) disable iff (checks_off) ing_pwr_valid);
 
   c_symbol :
-  cover property (@(posedge clk) disable iff (reset_seen_q) ing_sym_start && ing_pil_valid);
+  cover property (@(posedge clk) disable iff (checks_off) ing_sym_start && ing_pil_valid);
 
   c_input_last :
-  cover property (@(posedge clk) disable iff (reset_seen_q) ul_in_tvalid && ul_in_tlast);
+  cover property (@(posedge clk) disable iff (checks_off) ul_in_tvalid && ul_in_tlast);
 
 endmodule
 

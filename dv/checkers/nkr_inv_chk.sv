@@ -35,24 +35,31 @@ module nkr_inv_chk #(
   // six words a beat, or a tag beat alone with INVALID set
   localparam int BODY_BEATS = (NKR_LAYERS + 2) / 3 + NKR_LAYERS * ((NKR_LAYERS + 5) / 6);
 
-  // The assertions wait for the first clock after a reset, so that the
-  // reset input is used only asynchronously
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
+
+  logic in_reset_q;
+  logic checks_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_seen_q <= 1'b1;
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
     end else begin
-      reset_seen_q <= 1'b0;
+      in_reset_q <= 1'b0;
     end
   end
+
+  assign checks_off = !reset_seen || in_reset_q;
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (reset_seen_q);
+  default disable iff (checks_off);
 
   // Beat count within the bundle on the inverse stream
   int out_beat;

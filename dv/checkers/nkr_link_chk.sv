@@ -36,29 +36,36 @@ module nkr_link_chk (
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  // reset_seen_q is high from time zero and in reset, up to the first rising
-  // edge after reset, as in the other checkers.
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
+
+  logic in_reset_q;
+  logic checks_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_seen_q <= 1'b1;
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
     end else begin
-      reset_seen_q <= 1'b0;
+      in_reset_q <= 1'b0;
     end
   end
+
+  assign checks_off = !reset_seen || in_reset_q;
 
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (reset_seen_q);
+  default disable iff (checks_off);
 
   // Nothing is taken, offered or sent in reset
   a_reset_closed :
-  assert property (disable iff (1'b0) reset_seen_q |-> in_ready == 2'b00 && out_valid == 2'b00 &&
-                   !tx_valid && state == 2'd0);
+  assert property (disable iff (1'b0) reset_seen && in_reset_q |->
+                   in_ready == 2'b00 && out_valid == 2'b00 && !tx_valid && state == 2'd0);
 
   a_disabled_closed :
   assert property (!enable |=> in_ready == 2'b00 && !go);
@@ -136,16 +143,6 @@ module nkr_link_chk (
     end else begin
       payload_seen_q <= {payload_seen_q[3:0], rx_valid && !rx_ctrl};
     end
-  end
-
-  // Writes before the first reset come from the random power-up state, so
-  // the flag starts clear whatever the initial-state randomization does
-  /* verilator lint_off PROCASSINIT */
-  bit reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always @(posedge clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
   end
 
   a_write_from_line :

@@ -41,9 +41,12 @@ module nkr_mac_chk #(
     input logic                                                       dl_mac_ld_valid,
     input logic                                                       mac_dl_ld_ready,
     input logic                                                       mac_wgen_dl_valid,
+    input logic                                                       wgen_mac_dl_ready,
+    input logic                                                       mac_wgen_dl_set,
     input logic                                                       wgen_mac_dl_done,
     input logic                                                       wgen_mac_dl_set,
     input logic                                                       mac_dl_lost,
+    input logic                                                       mac_dl_lost_set,
     input logic                                                       dl_mac_set,
     input logic                                                       dl_mac_zero,
     // Internal state of the front end
@@ -68,19 +71,29 @@ module nkr_mac_chk #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  // reset_seen_q is high from time zero and in reset, up to the first rising
-  // edge after reset, and stands in for rst_n in the properties.
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
+  logic in_reset_q;
+  logic checks_off;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
-    else reset_seen_q <= 1'b0;
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
+    end else begin
+      in_reset_q <= 1'b0;
+    end
   end
 
+  assign checks_off = !reset_seen || in_reset_q;
+
   a_reset_closed :
-  assert property (@(posedge clk) reset_seen_q |-> !mac_dat_ready && !mac_wgen_row_ready
+  assert property (@(posedge clk) reset_seen && in_reset_q |-> !mac_dat_ready && !mac_wgen_row_ready
       && !mac_dl_ready && !mac_re_valid && !mac_wgen_col_valid && !mac_dl_valid
       && !mac_wgen_ld_valid);
 
@@ -88,7 +101,7 @@ module nkr_mac_chk #(
   // Handshakes
   // --------------------------------------------------------------------------
   a_load_request_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       mac_wgen_ld_valid && !wgen_mac_ld_ready |=> mac_wgen_ld_valid
       && $stable(
       mac_wgen_ld_gen
@@ -101,70 +114,84 @@ module nkr_mac_chk #(
   // A load is only asked for into a set that no RE uses, or one that holds
   // loaded downlink weights and is taken back
   a_load_into_free_set :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       mac_wgen_ld_valid |-> (mac_wgen_ld_set ? set1_state : set0_state) == SET_FREE
       || (dl_own[mac_wgen_ld_set] && (mac_wgen_ld_set ? set1_state : set0_state) == SET_READY));
 
   a_done_for_loading_set :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wgen_mac_ld_done |-> (wgen_mac_ld_set ? set1_state : set0_state) == SET_LOADING
       && !dl_own[wgen_mac_ld_set]);
 
   // --------------------------------------------------------------------------
   // Downlink sets
   // --------------------------------------------------------------------------
-  a_dl_one_set :
-  assert property (@(posedge clk) disable iff (reset_seen_q) dl_own != 2'b11);
+  a_dl_one_load :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(dl_own == 2'b11 && set0_state == SET_LOADING && set1_state == SET_LOADING));
 
   a_dl_load_behind_uplink :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
-      mac_wgen_dl_valid |-> !mac_wgen_ld_valid && dl_own == 2'b00);
+  assert property (@(posedge clk) disable iff (checks_off)
+      dl_mac_ld_valid && mac_dl_ld_ready |-> !mac_wgen_ld_valid && dl_own != 2'b11);
 
-  a_dl_grant_with_request :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
-      mac_dl_ld_ready && dl_mac_ld_valid |-> mac_wgen_dl_valid);
+  // The load goes to wgen from a register one cycle after the take, and the
+  // request waits there without change
+  a_dl_request_after_take :
+  assert property (@(posedge clk) disable iff (checks_off)
+      dl_mac_ld_valid && mac_dl_ld_ready |=> mac_wgen_dl_valid);
+
+  a_dl_request_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      mac_wgen_dl_valid && !wgen_mac_dl_ready |=> mac_wgen_dl_valid
+      && $stable(
+      mac_wgen_dl_set
+  ));
+
+  a_dl_request_single :
+  assert property (@(posedge clk) disable iff (checks_off)
+      mac_wgen_dl_valid |-> !mac_dl_ld_ready);
 
   a_dl_done_for_own_set :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wgen_mac_dl_done |-> dl_own[wgen_mac_dl_set]
       && (wgen_mac_dl_set ? set1_state : set0_state) == SET_LOADING);
 
   a_dl_lost_after_steal :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
-      mac_dl_lost |-> dl_own == 2'b00);
+  assert property (@(posedge clk) disable iff (checks_off)
+      mac_dl_lost |-> !dl_own[mac_dl_lost_set]);
 
   a_dl_beat_owns_set :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       dl_mac_valid && mac_dl_ready && !dl_mac_zero |-> dl_own[dl_mac_set]
       && (dl_mac_set ? set1_state : set0_state) == SET_READY);
 
   a_dl_no_write_under_beat :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       dl_s0 && !zero_s0 && wgen_mac_quad_valid |-> wgen_mac_quad_set != set_s0);
 
   // mu must not change under a row that is already accepted
   a_mu_not_under_row :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wgen_mac_row_valid && mac_wgen_row_ready |-> !wgen_mac_mu_valid);
 
   // --------------------------------------------------------------------------
   // Weights of an RE's own run only
   // --------------------------------------------------------------------------
   a_beat_owns_set :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       det_s0 && !zero_s0 |-> (set_s0 ? set1_state : set0_state) == SET_READY
       && (set_s0 ? set1_owner : set0_owner) == run_s0);
 
   a_no_write_under_beat :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       det_s0 && !zero_s0 && wgen_mac_quad_valid |-> wgen_mac_quad_set != set_s0);
 
   a_no_meta_under_beat :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       det_s0 && !zero_s0 && wgen_mac_meta_valid |-> wgen_mac_meta_set != set_s0);
 
   a_zero_result :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       mac_re_valid && (mac_re_flags & ZERO_FLAGS) != 16'd0 |-> mac_re_part == '0
       && mac_re_meta == '0);
 
@@ -204,20 +231,20 @@ module nkr_mac_chk #(
   end
 
   a_beat_order :
-  assert property (@(posedge clk) disable iff (reset_seen_q) framing_ok);
+  assert property (@(posedge clk) disable iff (checks_off) framing_ok);
 
   a_result_has_re :
-  assert property (@(posedge clk) disable iff (reset_seen_q) mac_re_valid |-> tag_size != 0);
+  assert property (@(posedge clk) disable iff (checks_off) mac_re_valid |-> tag_size != 0);
 
   a_result_in_order :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       mac_re_valid && tag_size != 0 |-> mac_re_tag == tag_head);
 
   a_column_per_row :
-  assert property (@(posedge clk) disable iff (reset_seen_q) row_count >= 0);
+  assert property (@(posedge clk) disable iff (checks_off) row_count >= 0);
 
   a_precode_per_beat :
-  assert property (@(posedge clk) disable iff (reset_seen_q) dl_count >= 0);
+  assert property (@(posedge clk) disable iff (checks_off) dl_count >= 0);
 
 endmodule
 
@@ -260,9 +287,12 @@ bind nkr_mac nkr_mac_chk #(
     .dl_mac_ld_valid    (dl_mac_ld_valid),
     .mac_dl_ld_ready    (mac_dl_ld_ready),
     .mac_wgen_dl_valid  (mac_wgen_dl_valid),
+    .wgen_mac_dl_ready  (wgen_mac_dl_ready),
+    .mac_wgen_dl_set    (mac_wgen_dl_set),
     .wgen_mac_dl_done   (wgen_mac_dl_done),
     .wgen_mac_dl_set    (wgen_mac_dl_set),
     .mac_dl_lost        (mac_dl_lost),
+    .mac_dl_lost_set    (mac_dl_lost_set),
     .dl_mac_set         (dl_mac_set),
     .dl_mac_zero        (dl_mac_zero),
     .set0_state         (u_front.mac_state_q[0]),

@@ -57,7 +57,7 @@ module nkr_post_chk #(
 );
 
   localparam [31:0] POST_ERRORS = (32'd1 << 7) | (32'd1 << 8) | (32'd1 << 16);
-  localparam [15:0] POST_COUNTERS = (16'd1 << 1) | (16'd1 << 2) | (16'd1 << 8);
+  localparam [15:0] POST_COUNTERS = (16'd1 << 1) | (16'd1 << 2) | (16'd1 << 7) | (16'd1 << 8);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -65,32 +65,36 @@ module nkr_post_chk #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  // reset_seen_q is high in reset and up to the first rising edge after it,
-  // and stands in for rst_n, which Verilator will not have both sampled and
-  // used asynchronously. The closed-port checks start at the first edge,
-  // because a reset low from time zero gives the flops no falling edge.
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
-  logic clock_seen_q = 1'b0;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
+
+  logic in_reset_q;
+  logic checks_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_seen_q <= 1'b1;
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
     end else begin
-      reset_seen_q <= 1'b0;
+      in_reset_q <= 1'b0;
     end
   end
 
-  always @(posedge clk) clock_seen_q <= 1'b1;
+  assign checks_off = !reset_seen || in_reset_q;
 
-  default disable iff (reset_seen_q); a_no_output_in_reset :
+  default disable iff (checks_off);
+
+  a_no_output_in_reset :
   assert property (disable iff (1'b0)
-      clock_seen_q && reset_seen_q |-> !ul_out_tvalid && !post_up_valid);
+      reset_seen && in_reset_q |-> !ul_out_tvalid && !post_up_valid);
 
   a_no_input_in_reset :
   assert property (disable iff (1'b0)
-      clock_seen_q && reset_seen_q |-> !post_c0_det_ready && !post_c1_det_ready);
+      reset_seen && in_reset_q |-> !post_c0_det_ready && !post_c1_det_ready);
 
   // --------------------------------------------------------------------------
   // Output handshakes

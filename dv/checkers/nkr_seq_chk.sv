@@ -46,20 +46,27 @@ module nkr_seq_chk (
     input [31:0] irq_status
 );
 
-  // The reset flags are high in reset and up to the first rising edge after
-  // it, and stand in for the resets, which Verilator will not have both
-  // sampled and used asynchronously. The closed-port checks start at the
-  // first edge, because a reset low from time zero gives no falling edge.
+  // --------------------------------------------------------------------------
+  // Resets
+  // --------------------------------------------------------------------------
+  // The checks of each domain wait for its first reset, because the state
+  // before it is the random power-up state. The seen flags are checker state
+  // with their own initial values, so they do not depend on the
+  // initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic core_reset_q = 1'b1;
-  logic apb_reset_q = 1'b1;
-  logic clk_seen_q = 1'b0;
-  logic pclk_seen_q = 1'b0;
+  bit core_reset_seen = 1'b0;
+  bit apb_reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
+
+  logic core_reset_q;
+  logic apb_reset_q;
+  logic core_checks_off;
+  logic apb_checks_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      core_reset_q <= 1'b1;
+      core_reset_seen <= 1'b1;
+      core_reset_q    <= 1'b1;
     end else begin
       core_reset_q <= 1'b0;
     end
@@ -67,33 +74,35 @@ module nkr_seq_chk (
 
   always @(posedge pclk or negedge seq_prst_n) begin
     if (!seq_prst_n) begin
-      apb_reset_q <= 1'b1;
+      apb_reset_seen <= 1'b1;
+      apb_reset_q    <= 1'b1;
     end else begin
       apb_reset_q <= 1'b0;
     end
   end
 
-  always @(posedge clk) clk_seen_q <= 1'b1;
-  always @(posedge pclk) pclk_seen_q <= 1'b1;
+  assign core_checks_off = !core_reset_seen || core_reset_q;
+  assign apb_checks_off  = !apb_reset_seen || apb_reset_q;
 
   // --------------------------------------------------------------------------
   // APB, pclk domain
   // --------------------------------------------------------------------------
   a_ready_in_access :
-  assert property (@(posedge pclk) pready |-> psel && penable);
+  assert property (@(posedge pclk) disable iff (!apb_reset_seen) pready |-> psel && penable);
 
   a_error_with_ready :
-  assert property (@(posedge pclk) pslverr |-> pready);
+  assert property (@(posedge pclk) disable iff (!apb_reset_seen) pslverr |-> pready);
 
   a_no_ready_in_reset :
-  assert property (@(posedge pclk) pclk_seen_q && apb_reset_q |-> !pready);
+  assert property (@(posedge pclk) apb_reset_seen && apb_reset_q |-> !pready);
 
   a_error_reads_zero :
-  assert property (@(posedge pclk) pready && pslverr |-> prdata == 32'd0);
+  assert property (@(posedge pclk) disable iff (!apb_reset_seen)
+      pready && pslverr |-> prdata == 32'd0);
 
   // The request is held stable until it drops
   a_request_stable :
-  assert property (@(posedge pclk) disable iff (apb_reset_q) seq_req_p ##1 seq_req_p |-> $stable(
+  assert property (@(posedge pclk) disable iff (apb_checks_off) seq_req_p ##1 seq_req_p |-> $stable(
       seq_req_addr_p
   ) && $stable(
       seq_req_wdata_p
@@ -105,21 +114,21 @@ module nkr_seq_chk (
   // Core half, clk domain
   // --------------------------------------------------------------------------
   a_ack_is_busy :
-  assert property (@(posedge clk) disable iff (core_reset_q) seq_ack_c |-> seq_busy_c);
+  assert property (@(posedge clk) disable iff (core_checks_off) seq_ack_c |-> seq_busy_c);
 
   a_response_stable :
-  assert property (@(posedge clk) disable iff (core_reset_q) seq_ack_c ##1 seq_ack_c |-> $stable(
+  assert property (@(posedge clk) disable iff (core_checks_off) seq_ack_c ##1 seq_ack_c |-> $stable(
       seq_resp_rdata_c
   ) && $stable(
       seq_resp_err_c
   ));
 
   a_no_ack_in_reset :
-  assert property (@(posedge clk) clk_seen_q && core_reset_q |-> !seq_ack_c && !seq_busy_c);
+  assert property (@(posedge clk) core_reset_seen && core_reset_q |-> !seq_ack_c && !seq_busy_c);
 
   // Table requests hold until acknowledged and drop right after
   a_pilot_hold :
-  assert property (@(posedge clk) disable iff (core_reset_q)
+  assert property (@(posedge clk) disable iff (core_checks_off)
       seq_pil_req && !che_pil_ack |=>
       seq_pil_req && $stable(
       seq_pil_addr
@@ -130,11 +139,11 @@ module nkr_seq_chk (
   ));
 
   a_pilot_release :
-  assert property (@(posedge clk) disable iff (core_reset_q)
+  assert property (@(posedge clk) disable iff (core_checks_off)
       seq_pil_req && che_pil_ack |=> !seq_pil_req);
 
   a_cal_hold :
-  assert property (@(posedge clk) disable iff (core_reset_q)
+  assert property (@(posedge clk) disable iff (core_checks_off)
       seq_cal_req && !dl_cal_ack |=> seq_cal_req && $stable(
       seq_cal_we
   ) && $stable(
@@ -142,14 +151,14 @@ module nkr_seq_chk (
   ));
 
   a_cal_release :
-  assert property (@(posedge clk) disable iff (core_reset_q)
+  assert property (@(posedge clk) disable iff (core_checks_off)
       seq_cal_req && dl_cal_ack |=> !seq_cal_req);
 
   a_one_table :
-  assert property (@(posedge clk) disable iff (core_reset_q) !(seq_pil_req && seq_cal_req));
+  assert property (@(posedge clk) disable iff (core_checks_off) !(seq_pil_req && seq_cal_req));
 
   a_table_in_access :
-  assert property (@(posedge clk) disable iff (core_reset_q)
+  assert property (@(posedge clk) disable iff (core_checks_off)
       seq_pil_req || seq_cal_req |-> seq_busy_c);
 
   // The active set changes only in the cycle after a slot start
@@ -175,12 +184,12 @@ module nkr_seq_chk (
   end
 
   a_active_steady :
-  assert property (@(posedge clk) disable iff (core_reset_q)
+  assert property (@(posedge clk) disable iff (core_checks_off)
       steady_q |-> active_set == active_set_q);
 
   // The interrupt follows IRQ_STATUS one cycle later
   a_irq :
-  assert property (@(posedge clk) disable iff (core_reset_q) irq == irq_expect_q);
+  assert property (@(posedge clk) disable iff (core_checks_off) irq == irq_expect_q);
 
   // --------------------------------------------------------------------------
   // Cover points
@@ -188,9 +197,9 @@ module nkr_seq_chk (
   c_error_response :
   cover property (@(posedge pclk) pready && pslverr);
   c_pilot_wait :
-  cover property (@(posedge clk) disable iff (core_reset_q) seq_pil_req && !che_pil_ack);
+  cover property (@(posedge clk) disable iff (core_checks_off) seq_pil_req && !che_pil_ack);
   c_irq :
-  cover property (@(posedge clk) disable iff (core_reset_q) irq);
+  cover property (@(posedge clk) disable iff (core_checks_off) irq);
 
 endmodule
 

@@ -12,6 +12,7 @@ module nkr_wgen_chk #(
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  root,
     input logic                  inv_wgen_valid,
     input logic                  wgen_inv_ready,
     input logic [         255:0] inv_wgen_data,
@@ -79,19 +80,29 @@ module nkr_wgen_chk #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  // reset_seen_q is high from time zero and in reset, up to the first rising
-  // edge after reset, and stands in for rst_n in the properties.
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
+  logic in_reset_q;
+  logic checks_off;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
-    else reset_seen_q <= 1'b0;
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
+    end else begin
+      in_reset_q <= 1'b0;
+    end
   end
 
+  assign checks_off = !reset_seen || in_reset_q;
+
   a_reset_closed :
-  assert property (@(posedge clk) reset_seen_q |-> !wgen_inv_ready && !wgen_find_valid
+  assert property (@(posedge clk) reset_seen && in_reset_q |-> !wgen_inv_ready && !wgen_find_valid
       && !wgen_rd_req && !wgen_wr_req && !wgen_meta_valid && !ld0_req && !ld0_rd_req
       && !ld0_retire && !wgen_mac_ld_ready && !wgen_mac_ld_done && !wgen_mac_mu_valid
       && !wgen_mac_row_valid);
@@ -100,7 +111,7 @@ module nkr_wgen_chk #(
   // Requests held until granted
   // --------------------------------------------------------------------------
   a_read_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wgen_rd_req && !wst_wgen_rd_gnt |=> wgen_rd_req && $stable(
       wgen_rd_slot
   ) && $stable(
@@ -108,7 +119,7 @@ module nkr_wgen_chk #(
   ));
 
   a_write_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wgen_wr_req && !wst_wgen_wr_gnt |=> wgen_wr_req && $stable(
       wgen_wr_slot
   ) && $stable(
@@ -118,7 +129,7 @@ module nkr_wgen_chk #(
   ));
 
   a_load_read_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       ld0_rd_req && !wst_ld0_rd_gnt |=> ld0_rd_req && $stable(
       ld0_rd_slot
   ) && $stable(
@@ -126,17 +137,17 @@ module nkr_wgen_chk #(
   ));
 
   a_row_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wgen_mac_row_valid && !mac_wgen_row_ready |=> wgen_mac_row_valid);
 
   a_mu_not_under_row :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wgen_mac_row_valid && mac_wgen_row_ready |-> !wgen_mac_mu_valid);
 
   // Padding words of the stream never reach the array
   if (NKR_LAYERS < LANES) begin : g_mu_pad
     a_mu_pad_zero :
-    assert property (@(posedge clk) disable iff (reset_seen_q)
+    assert property (@(posedge clk) disable iff (checks_off)
         wgen_mac_mu_valid |-> wgen_mac_mu_data[LANES*MU_CW-1:NKR_LAYERS*MU_CW] == '0);
   end
 
@@ -144,19 +155,19 @@ module nkr_wgen_chk #(
   // Weight store answers, as the interface fixes them
   // --------------------------------------------------------------------------
   a_find_answer :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wgen_find_valid |-> ##2 wst_find_done);
+  assert property (@(posedge clk) disable iff (checks_off) wgen_find_valid |-> ##2 wst_find_done);
 
   a_load_answer :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ld0_req |-> ##2 wst_ld0_done);
+  assert property (@(posedge clk) disable iff (checks_off) ld0_req |-> ##2 wst_ld0_done);
 
   // --------------------------------------------------------------------------
   // Downlink loader
   // --------------------------------------------------------------------------
   a_dl_load_answer :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ld1_req |-> ##2 wst_ld1_done);
+  assert property (@(posedge clk) disable iff (checks_off) ld1_req |-> ##2 wst_ld1_done);
 
   a_dl_load_read_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       ld1_rd_req && !wst_ld1_rd_gnt |=> ld1_rd_req && $stable(
       ld1_rd_slot
   ) && $stable(
@@ -164,32 +175,32 @@ module nkr_wgen_chk #(
   ));
 
   a_dl_load_read_data :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       ld1_rd_req && wst_ld1_rd_gnt |-> ##2 wst_ld1_rd_valid);
 
   a_one_quad_writer :
-  assert property (@(posedge clk) disable iff (reset_seen_q) !(ul_quad_valid && dl_quad_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !(ul_quad_valid && dl_quad_valid));
 
   a_dl_closed_in_reset :
-  assert property (@(posedge clk) reset_seen_q |-> !ld1_req && !ld1_rd_req && !ld1_retire
-      && !wgen_mac_dl_ready && !wgen_mac_dl_done);
+  assert property (@(posedge clk) reset_seen && in_reset_q |-> !ld1_req && !ld1_rd_req &&
+      !ld1_retire && !wgen_mac_dl_ready && !wgen_mac_dl_done);
 
   a_read_data :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wgen_rd_req && wst_wgen_rd_gnt |-> ##2 wst_wgen_rd_valid);
 
   a_load_read_data :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       ld0_rd_req && wst_ld0_rd_gnt |-> ##2 wst_ld0_rd_valid);
 
   // --------------------------------------------------------------------------
   // Buffers never overflow
   // --------------------------------------------------------------------------
   a_quad_room :
-  assert property (@(posedge clk) disable iff (reset_seen_q) quad_push |-> quad_room);
+  assert property (@(posedge clk) disable iff (checks_off) quad_push |-> quad_room);
 
   a_write_room :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wb_push |-> wb_room);
+  assert property (@(posedge clk) disable iff (checks_off) wb_push |-> wb_room);
 
   // --------------------------------------------------------------------------
   // Inverse framing, quads written in order, then the metadata
@@ -269,17 +280,19 @@ module nkr_wgen_chk #(
     end
   end
 
+  // Off the root the inverse stream comes from the link, which can cut a
+  // frame, so this input rule holds at the root only.
   a_inverse_framing :
-  assert property (@(posedge clk) disable iff (reset_seen_q) framing_ok);
+  assert property (@(posedge clk) disable iff (checks_off || !root) framing_ok);
 
   a_write_order :
-  assert property (@(posedge clk) disable iff (reset_seen_q) write_ok);
+  assert property (@(posedge clk) disable iff (checks_off) write_ok);
 
   a_meta_after_writes :
-  assert property (@(posedge clk) disable iff (reset_seen_q) meta_ok);
+  assert property (@(posedge clk) disable iff (checks_off) meta_ok);
 
   a_load_balance :
-  assert property (@(posedge clk) disable iff (reset_seen_q) load_ok);
+  assert property (@(posedge clk) disable iff (checks_off) load_ok);
 
 endmodule
 
@@ -292,6 +305,12 @@ bind nkr_wgen nkr_wgen_chk #(
     .QUAD_W      (NKR_QUAD_W)
 ) u_wgen_chk (
     .clk                  (clk),
+`ifdef NKR_TOP_BINDS
+    // Upward reference to the chip that holds this instance
+    .root                 (nkr_top.cfg_root),
+`else
+    .root                 (1'b1),
+`endif
     .rst_n                (rst_n),
     .inv_wgen_valid       (inv_wgen_valid),
     .wgen_inv_ready       (wgen_inv_ready),

@@ -92,19 +92,26 @@ module nkr_wst_chk #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  // reset_seen_q is high from time zero and in reset, up to the first rising
-  // edge after reset, and stands in for rst_n in the properties.
+  // The checks wait for the first reset, because the state before it is the
+  // random power-up state. reset_seen is checker state with its own initial
+  // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen_q = 1'b1;
+  bit reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
+
+  logic in_reset_q;
+  logic checks_off;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reset_seen_q <= 1'b1;
+      reset_seen <= 1'b1;
+      in_reset_q <= 1'b1;
     end else begin
-      reset_seen_q <= 1'b0;
+      in_reset_q <= 1'b0;
     end
   end
+
+  assign checks_off = !reset_seen || in_reset_q;
 
   // --------------------------------------------------------------------------
   // Tracked slot contents
@@ -362,35 +369,35 @@ module nkr_wst_chk #(
   // Ownership
   // ==========================================================================
   a_alloc_no_reader :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wst_alloc_done && wst_alloc_ok |-> readers_of(
       int'(wst_alloc_slot)
   ) == 0);
 
   a_alloc_no_pin :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wst_alloc_done && wst_alloc_ok |-> !pinned(
       int'(wst_alloc_slot)
   ));
 
   a_che_write_free :
-  assert property (@(posedge clk) disable iff (reset_seen_q) che_wr_valid |-> readers_of(
+  assert property (@(posedge clk) disable iff (checks_off) che_wr_valid |-> readers_of(
       int'(che_wr_slot)
   ) == 0 && (!pinned(
       int'(che_wr_slot)
   ) || slot_che[che_wr_slot]));
 
   a_che_write_owned :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       che_wr_valid |-> slot_che[che_wr_slot]);
 
   a_ld0_reader_generation :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wst_ld0_rd_gnt |-> reader_owns(
+  assert property (@(posedge clk) disable iff (checks_off) wst_ld0_rd_gnt |-> reader_owns(
       0, int'(ld0_rd_slot)
   ));
 
   a_ld1_reader_generation :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wst_ld1_rd_gnt |-> reader_owns(
+  assert property (@(posedge clk) disable iff (checks_off) wst_ld1_rd_gnt |-> reader_owns(
       1, int'(ld1_rd_slot)
   ));
 
@@ -398,33 +405,33 @@ module nkr_wst_chk #(
   // Load answers
   // ==========================================================================
   a_ld0_unknown :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wst_ld0_done && lookup_lost(
+  assert property (@(posedge clk) disable iff (checks_off) wst_ld0_done && lookup_lost(
       ld0_key_d2
   ) |-> wst_ld0_status == LD_MISMATCH);
 
   a_ld1_unknown :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wst_ld1_done && lookup_lost(
+  assert property (@(posedge clk) disable iff (checks_off) wst_ld1_done && lookup_lost(
       ld1_key_d2
   ) |-> wst_ld1_status == LD_MISMATCH);
 
   a_ld0_overwritten :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wst_ld0_done && lookup_overwritten(
+  assert property (@(posedge clk) disable iff (checks_off) wst_ld0_done && lookup_overwritten(
       ld0_key_d2
   ) |-> wst_ld0_status == LD_MISMATCH);
 
   a_ld1_overwritten :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wst_ld1_done && lookup_overwritten(
+  assert property (@(posedge clk) disable iff (checks_off) wst_ld1_done && lookup_overwritten(
       ld1_key_d2
   ) |-> wst_ld1_status == LD_MISMATCH);
 
   a_ld0_slot_holds :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wst_ld0_done && wst_ld0_status == LD_OK |-> slot_holds(
       int'(wst_ld0_slot), ld0_key_d2
   ));
 
   a_ld1_slot_holds :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wst_ld1_done && wst_ld1_status == LD_OK |-> slot_holds(
       int'(wst_ld1_slot), ld1_key_d2
   ));
@@ -433,7 +440,7 @@ module nkr_wst_chk #(
   // Arbitration
   // ==========================================================================
   a_one_grant :
-  assert property (@(posedge clk) disable iff (reset_seen_q) $onehot0(
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
       {
         che_wr_valid,
         wst_ld0_rd_gnt,
@@ -445,41 +452,41 @@ module nkr_wst_chk #(
   ));
 
   a_grant_needs_request :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       (!wst_ld0_rd_gnt || ld0_rd_req) && (!wst_ld1_rd_gnt || ld1_rd_req) &&
       (!wst_wgen_wr_gnt || wgen_wr_req) && (!wst_wgen_rd_gnt || wgen_rd_req) &&
       (!wst_gram_rd_gnt || gram_rd_req));
 
   a_ld0_bound :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ld0_rd_req && (!$past(
+  assert property (@(posedge clk) disable iff (checks_off) ld0_rd_req && (!$past(
       ld0_rd_req
   ) || $past(
       wst_ld0_rd_gnt
   )) |-> ##[0:LD0_BOUND] wst_ld0_rd_gnt);
 
   a_ld1_bound :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ld1_rd_req && (!$past(
+  assert property (@(posedge clk) disable iff (checks_off) ld1_rd_req && (!$past(
       ld1_rd_req
   ) || $past(
       wst_ld1_rd_gnt
   )) |-> ##[0:LD1_BOUND] wst_ld1_rd_gnt);
 
   a_wgen_wr_bound :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wgen_wr_req && (!$past(
+  assert property (@(posedge clk) disable iff (checks_off) wgen_wr_req && (!$past(
       wgen_wr_req
   ) || $past(
       wst_wgen_wr_gnt
   )) |-> ##[0:LOW_BOUND] wst_wgen_wr_gnt);
 
   a_wgen_rd_bound :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wgen_rd_req && (!$past(
+  assert property (@(posedge clk) disable iff (checks_off) wgen_rd_req && (!$past(
       wgen_rd_req
   ) || $past(
       wst_wgen_rd_gnt
   )) |-> ##[0:LOW_BOUND] wst_wgen_rd_gnt);
 
   a_gram_bound :
-  assert property (@(posedge clk) disable iff (reset_seen_q) gram_rd_req && (!$past(
+  assert property (@(posedge clk) disable iff (checks_off) gram_rd_req && (!$past(
       gram_rd_req
   ) || $past(
       wst_gram_rd_gnt
@@ -487,23 +494,23 @@ module nkr_wst_chk #(
 
   // Read data two cycles after the grant
   a_gram_latency :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wst_gram_rd_gnt |-> ##2 wst_gram_rd_valid);
 
   a_wgen_latency :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wst_wgen_rd_gnt |-> ##2 wst_wgen_rd_valid);
 
   a_ld0_latency :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wst_ld0_rd_gnt |-> ##2 wst_ld0_rd_valid);
 
   a_ld1_latency :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wst_ld1_rd_gnt |-> ##2 wst_ld1_rd_valid);
 
   a_valid_after_grant :
-  assert property (@(posedge clk) disable iff (reset_seen_q) $onehot0(
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
       {wst_ld0_rd_valid, wst_ld1_rd_valid, wst_wgen_rd_valid, wst_gram_rd_valid}
   ));
 
@@ -511,7 +518,7 @@ module nkr_wst_chk #(
   // Client handshakes
   // ==========================================================================
   a_gram_req_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       gram_rd_req && !wst_gram_rd_gnt |=> gram_rd_req && $stable(
       gram_rd_slot
   ) && $stable(
@@ -519,7 +526,7 @@ module nkr_wst_chk #(
   ));
 
   a_wgen_rd_req_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wgen_rd_req && !wst_wgen_rd_gnt |=> wgen_rd_req && $stable(
       wgen_rd_slot
   ) && $stable(
@@ -527,7 +534,7 @@ module nkr_wst_chk #(
   ));
 
   a_wgen_wr_req_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wgen_wr_req && !wst_wgen_wr_gnt |=> wgen_wr_req && $stable(
       wgen_wr_slot
   ) && $stable(
@@ -535,7 +542,7 @@ module nkr_wst_chk #(
   ));
 
   a_ld0_req_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       ld0_rd_req && !wst_ld0_rd_gnt |=> ld0_rd_req && $stable(
       ld0_rd_slot
   ) && $stable(
@@ -543,7 +550,7 @@ module nkr_wst_chk #(
   ));
 
   a_ld1_req_held :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       ld1_rd_req && !wst_ld1_rd_gnt |=> ld1_rd_req && $stable(
       ld1_rd_slot
   ) && $stable(
@@ -551,41 +558,41 @@ module nkr_wst_chk #(
   ));
 
   a_retire_registered :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       (!ld0_retire || reg0_slot.size() != 0) && (!ld1_retire || reg1_slot.size() != 0));
 
   // ==========================================================================
   // Answer timing
   // ==========================================================================
   a_alloc_answer :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       che_alloc_valid |-> ##2 wst_alloc_done);
 
   a_find_answer :
-  assert property (@(posedge clk) disable iff (reset_seen_q) wgen_find_valid |-> ##2 wst_find_done);
+  assert property (@(posedge clk) disable iff (checks_off) wgen_find_valid |-> ##2 wst_find_done);
 
   a_ld0_answer :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ld0_req |-> ##2 wst_ld0_done);
+  assert property (@(posedge clk) disable iff (checks_off) ld0_req |-> ##2 wst_ld0_done);
 
   a_ld1_answer :
-  assert property (@(posedge clk) disable iff (reset_seen_q) ld1_req |-> ##2 wst_ld1_done);
+  assert property (@(posedge clk) disable iff (checks_off) ld1_req |-> ##2 wst_ld1_done);
 
   a_bind_outcome :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       wst_pin_bind_done |-> wst_pin_bind_ok == $past(
       bind_ok_s1
   ));
 
   a_bind_answer :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       dl_pin_bind_valid |-> ##2 wst_pin_bind_done);
 
   a_err_bits :
-  assert property (@(posedge clk) disable iff (reset_seen_q)
+  assert property (@(posedge clk) disable iff (checks_off)
       (wst_err & ~ERR_USED) == '0 && (wst_cnt & ~CNT_USED) == '0);
 
   a_reset_quiet :
-  assert property (@(posedge clk) reset_seen_q |-> !wst_alloc_done && !wst_find_done &&
+  assert property (@(posedge clk) reset_seen && in_reset_q |-> !wst_alloc_done && !wst_find_done &&
       !wst_ld0_done && !wst_ld1_done && !wst_pin_bind_done && !wst_gram_rd_gnt &&
       !wst_wgen_rd_gnt && !wst_wgen_wr_gnt && !wst_ld0_rd_gnt && !wst_ld1_rd_gnt);
 
@@ -593,14 +600,14 @@ module nkr_wst_chk #(
   // Cover points
   // --------------------------------------------------------------------------
   c_no_slot :
-  cover property (@(posedge clk) disable iff (reset_seen_q) wst_alloc_done && !wst_alloc_ok);
+  cover property (@(posedge clk) disable iff (checks_off) wst_alloc_done && !wst_alloc_ok);
 
   c_ld_mismatch :
-  cover property (@(posedge clk) disable iff (reset_seen_q)
+  cover property (@(posedge clk) disable iff (checks_off)
       wst_ld0_done && wst_ld0_status == LD_MISMATCH);
 
   c_all_wait :
-  cover property (@(posedge clk) disable iff (reset_seen_q)
+  cover property (@(posedge clk) disable iff (checks_off)
       gram_rd_req && wgen_rd_req && wgen_wr_req && ld0_rd_req && che_wr_valid);
 
 endmodule
