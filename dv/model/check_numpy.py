@@ -10,7 +10,11 @@ import subprocess
 import sys
 import tempfile
 
-import numpy as np
+try:
+    import numpy as np
+except ImportError as error:
+    print(f"FAIL check_numpy: NumPy cannot be imported by {sys.executable} ({error})")
+    sys.exit(1)
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 SOURCES = [
@@ -24,12 +28,36 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases", "numpy_cases.txt")
 TOLERANCE = 1e-9
 
 
+class CheckError(Exception):
+    pass
+
+
 def build(out_dir):
     exe = os.path.join(out_dir, "nkr_model_check")
     cc = os.environ.get("CC", "cc")
     cmd = [cc, "-O2", "-o", exe] + [os.path.join(ROOT, s) for s in SOURCES] + ["-lm"]
-    subprocess.run(cmd, check=True)
+    try:
+        done = subprocess.run(cmd, capture_output=True, text=True)
+    except OSError as error:
+        raise CheckError(f"compiler {cc} cannot be started ({error})") from error
+    if done.returncode != 0:
+        full = " (no space left on device)" if "No space left" in done.stderr else ""
+        raise CheckError(f"model build in {out_dir} failed{full}, exit code {done.returncode}\n"
+                         + done.stderr.strip())
     return exe
+
+
+def dump(exe, name, args):
+    done = subprocess.run([exe, "dump"] + args, capture_output=True, text=True)
+    if done.returncode != 0:
+        raise CheckError(f"case {name}: model dump failed, exit code {done.returncode}\n"
+                         + done.stderr.strip())
+    case = parse(done.stdout)
+    missing = [k for k in ("antennas", "k", "l", "zf", "nsc", "floor", "sigma2", "sinr", "bias")
+               if k not in case]
+    if missing or not case["pilots"] or len(case["x"]) != len(case["data"]) or not case["x"]:
+        raise CheckError(f"case {name}: model dump incomplete (missing {' '.join(missing) or 'lines'})")
+    return case
 
 
 def parse(text):
@@ -98,7 +126,7 @@ def relative(a, b):
     return float(np.max(np.abs(a - b)) / max(np.max(np.abs(b)), 1e-300))
 
 
-def main():
+def run():
     cases = []
     with open(CASES) as handle:
         for line in handle:
@@ -110,11 +138,10 @@ def main():
         return 1
 
     failed = 0
-    with tempfile.TemporaryDirectory() as tmp:
+    with tempfile.TemporaryDirectory(prefix="check_numpy.") as tmp:
         exe = build(tmp)
         for name, *args in cases:
-            out = subprocess.run([exe, "dump"] + args, check=True, capture_output=True, text=True)
-            case = parse(out.stdout)
+            case = dump(exe, name, args)
             sigma2, xs, sinr, bias = reference(case)
             errors = {
                 "sigma2": relative(case["sigma2"], sigma2),
@@ -133,6 +160,23 @@ def main():
         return 1
     print(f"PASS check_numpy: {len(cases)} cases within {TOLERANCE:g}")
     return 0
+
+
+# Every failure ends in one FAIL line with its cause, a full disk included,
+# so that the last line of the log names it
+def main():
+    try:
+        return run()
+    except CheckError as error:
+        cause, _, detail = str(error).partition("\n")
+        if detail:
+            print(detail)
+        print(f"FAIL check_numpy: {cause}")
+    except OSError as error:
+        print(f"FAIL check_numpy: {error.strerror or error} ({error.filename or 'temporary folder'})")
+    except Exception as error:
+        print(f"FAIL check_numpy: {type(error).__name__}: {error}")
+    return 1
 
 
 if __name__ == "__main__":

@@ -196,6 +196,9 @@ struct nkr_model {
 
   /* Bundles closed while set time out before their weights are valid */
   int force_timeout;
+
+  /* Tree merge timeout set by the testbench */
+  int merge_timeout;
 };
 
 /* ============================================================================
@@ -317,6 +320,32 @@ void nkr_model_force_timeout(nkr_model_t *m, int on)
   m->force_timeout = on;
 }
 
+void nkr_model_merge_timeout(nkr_model_t *m, int on)
+{
+  m->merge_timeout = on;
+}
+
+int nkr_model_bundle_view(const nkr_model_t *m, uint32_t gen, int bundle,
+                          nkr_m_bundle_view_t *v)
+{
+  if (bundle < 0 || bundle >= NKR_M_MAX_BUNDLES) return 0;
+  for (int i = 0; i < NKR_M_MAX_GENS; i++) {
+    const gen_t *g = &m->gens[i];
+    if (!g->live || g->gen != gen || !g->b[bundle]) continue;
+    const bundle_t *b = g->b[bundle];
+    v->gen = b->gen;
+    v->valid = b->valid;
+    v->bflags = b->bflags;
+    v->cfg = b->cfg;
+    v->a_re = (const int32_t (*)[NKR_M_MAX_ANT])b->a_re;
+    v->a_im = (const int32_t (*)[NKR_M_MAX_ANT])b->a_im;
+    v->beta = b->inv.beta;
+    v->ref = &b->ref;
+    return 1;
+  }
+  return 0;
+}
+
 void nkr_model_reset(nkr_model_t *m)
 {
   if (m->verbose) fprintf(stderr, "model: reset\n");
@@ -421,8 +450,8 @@ void nkr_model_apb_write(nkr_model_t *m, uint32_t addr, uint32_t data)
   } else if (addr == 0x44) {
     m->err &= ~data;
   } else if (addr == 0x48) {
-    m->irq_en = data & 0xFFFFFFu;
-  } else if (addr >= 0x80 && addr < 0xC0 && (addr & 3u) == 0) {
+    m->irq_en = data & 0x1FFFFFFu;
+  } else if (addr >= 0x80 && addr < 0x80 + 4 * NKR_M_COUNTERS && (addr & 3u) == 0) {
     m->cnt[(addr - 0x80) / 4] = 0;
   } else if (addr >= 0x400 && addr < 0x400 + 4 * NKR_M_SLOTS && (addr & 3u) == 0) {
     m->sched[(addr - 0x400) / 4] = data & 0x0FFFFFFFu;
@@ -447,7 +476,7 @@ int64_t nkr_model_reg_expect(const nkr_model_t *m, uint32_t addr)
   if (addr == 0x44) return m->err;
   if (addr == 0x48) return m->irq_en;
   if (addr == 0x4C) return m->err & m->irq_en;
-  if (addr >= 0x80 && addr < 0xC0 && (addr & 3u) == 0) {
+  if (addr >= 0x80 && addr < 0x80 + 4 * NKR_M_COUNTERS && (addr & 3u) == 0) {
     uint64_t c = m->cnt[(addr - 0x80) / 4];
     return c > 0xFFFFFFFFull ? 0xFFFFFFFFll : (int64_t)c;
   }
@@ -1048,8 +1077,18 @@ static void process_re(nkr_model_t *m, int beats_seen)
       flags = re->flags;
     }
   }
+  /* Tree merge: a missing child leaves zero partials and MERGE_TO */
+  if (m->merge_timeout) {
+    flags |= 1u << NKR_M_FL_MERGE_TO;
+    flags &= ~(1u << NKR_M_FL_OUT_SAT);
+    m->err |= 1u << NKR_M_ERR_MERGE_TO;
+  }
+  if (m->merge_timeout || (flags & NKR_M_ZERO_FLAGS)) {
+    memset(re->data, 0, sizeof(re->data));
+    nkr_bits_set(re->user, 32, 4, 0);
+  }
   re->flags = flags;
-  re->zeroed = (flags & NKR_M_ZERO_FLAGS) != 0;
+  re->zeroed = m->merge_timeout || (flags & NKR_M_ZERO_FLAGS) != 0;
   re->flag_mask = 0xFFFFu;
   if (re->zeroed) re->flag_mask &= ~NKR_M_BUNDLE_RE_FLAGS;
   if (flags & ((1u << NKR_M_FL_FRAMING) | (1u << NKR_M_FL_RANGE))) {

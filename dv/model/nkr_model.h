@@ -15,7 +15,7 @@ extern "C" {
  * Sizes
  * ------------------------------------------------------------------------- */
 #define NKR_M_LANES        16
-#define NKR_M_MAX_ANT      128
+#define NKR_M_MAX_ANT      256
 #define NKR_M_MAX_BEATS    (NKR_M_MAX_ANT / NKR_M_LANES)
 #define NKR_M_MAX_LAYERS   16
 #define NKR_M_PILOTS       4096
@@ -67,6 +67,7 @@ extern "C" {
 #define NKR_M_ERR_CFG_ILLEGAL 3
 #define NKR_M_ERR_NO_SLOT    4
 #define NKR_M_ERR_BUNDLE_TO  5
+#define NKR_M_ERR_MERGE_TO   8
 #define NKR_M_ERR_ZF_ILL     9
 #define NKR_M_ERR_MMSE_SING  10
 #define NKR_M_ERR_WEIGHT_SAT 11
@@ -89,7 +90,7 @@ extern "C" {
 #define NKR_M_CNT_UL_OVF     8
 #define NKR_M_CNT_FRAMING    13
 #define NKR_M_CNT_FIFO_OVF   14
-#define NKR_M_COUNTERS       16
+#define NKR_M_COUNTERS       17
 
 /* Symbol classes */
 #define NKR_M_CLASS_NONE  0
@@ -308,6 +309,27 @@ void nkr_model_verbose(nkr_model_t *m, int level);
 /* Timing the model does not predict: while on, every bundle that closes
  * valid is taken as timed out (CFG_BTO below the weight-ready time) */
 void nkr_model_force_timeout(nkr_model_t *m, int on);
+
+/* Tree merge the model does not predict from timing: while on, every data
+ * RE is taken as incomplete at the root (zero partials, its own flags and
+ * MERGE_TO) */
+void nkr_model_merge_timeout(nkr_model_t *m, int on);
+
+/* Read access to a stored bundle */
+typedef struct {
+  uint32_t gen;
+  int valid;
+  uint32_t bflags;
+  nkr_cfg_t cfg;                              /* snapshot of the pilot */
+  const int32_t (*a_re)[NKR_M_MAX_ANT];       /* [layer][antenna] */
+  const int32_t (*a_im)[NKR_M_MAX_ANT];
+  const uint32_t *beta;                       /* [layer], scale format */
+  const nkr_ref_bundle_t *ref;
+} nkr_m_bundle_view_t;
+
+/* 1 when generation gen is live and its bundle has closed */
+int nkr_model_bundle_view(const nkr_model_t *m, uint32_t gen, int bundle,
+                          nkr_m_bundle_view_t *v);
 
 /* ----------------------------------------------------------------------------
  * Stimulus generator

@@ -389,7 +389,7 @@ static int dump_case(int argc, char **argv)
   static nkr_ref_bundle_t ref;
   memset(&ref, 0, sizeof(ref));
   double zz = 0.0;
-  static double sd_re[128][16], sd_im[128][16];
+  static double sd_re[NKR_M_MAX_ANT][NKR_M_MAX_LAYERS], sd_im[NKR_M_MAX_ANT][NKR_M_MAX_LAYERS];
   memset(sd_re, 0, sizeof(sd_re));
   memset(sd_im, 0, sizeof(sd_im));
   int groups = (s.k + s.l - 1) / s.l;
@@ -443,7 +443,7 @@ static int dump_case(int argc, char **argv)
     uint32_t beats[NKR_M_MAX_BEATS][NKR_M_DATA_WORDS];
     uint32_t user[NKR_M_IN_WORDS];
     nkr_gen_re(g, make_tag(d, 0, 0, 1), 0, beats, user);
-    nkr_cd_t y[128], x[16];
+    nkr_cd_t y[NKR_M_MAX_ANT], x[NKR_M_MAX_LAYERS];
     printf("data %d", d);
     for (int a = 0; a < na; a++) {
       y[a].re = (int16_t)(beats[a / 16][a % 16] & 0xFFFFu);

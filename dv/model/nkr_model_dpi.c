@@ -59,6 +59,11 @@ NKR_DPI void nkr_dpi_model_force_timeout(int h, int on)
   if (handle_ok(h) && models[h]) nkr_model_force_timeout(models[h], on);
 }
 
+NKR_DPI void nkr_dpi_model_merge_timeout(int h, int on)
+{
+  if (handle_ok(h) && models[h]) nkr_model_merge_timeout(models[h], on);
+}
+
 NKR_DPI void nkr_dpi_model_apb_write(int h, int addr, int data)
 {
   if (handle_ok(h) && models[h]) nkr_model_apb_write(models[h], (uint32_t)addr, (uint32_t)data);
@@ -209,4 +214,85 @@ NKR_DPI void nkr_dpi_gen_beat(int g, int beat, svBitVecVal *data)
 {
   if (!handle_ok(g) || !gens[g] || beat < 0 || beat >= NKR_M_MAX_BEATS) return;
   for (int i = 0; i < NKR_M_DATA_WORDS; i++) data[i] = gen_beats[g][beat][i];
+}
+
+/* ============================================================================
+ * Downlink beats of one RE for the tree tests
+ * ========================================================================= */
+/* Precodes the layer symbols of one RE with the stored bundle of generation
+ * gen, with every calibration coefficient at 1.0. Returns the beat count, or
+ * 0 when the bundle is not stored valid or the subcarrier lies outside the
+ * generation's range. The beats follow by dl_beat. */
+static uint32_t dl_beats[NKR_DPI_HANDLES][NKR_M_MAX_BEATS][NKR_M_DATA_WORDS];
+static int dl_sat[NKR_DPI_HANDLES][NKR_M_MAX_BEATS];
+
+static int64_t dl_rnd_sat(__int128 x, int s, int w)
+{
+  return nkr_m_sat(nkr_m_rnd(x, s), w);
+}
+
+NKR_DPI int nkr_dpi_model_dl_expect(int h, int gen, int sc, const svBitVecVal *layers,
+                                    int antennas)
+{
+  nkr_m_bundle_view_t v;
+  if (!handle_ok(h) || !models[h] || antennas > NKR_M_MAX_ANT) return 0;
+  const nkr_model_t *m = models[h];
+
+  /* Bundle of the generation's layout */
+  int prb = sc / 12;
+  int first = 0, count = 0, p = 1;
+  if (!nkr_model_bundle_view(m, (uint32_t)gen, 0, &v)) return 0;
+  first = v.cfg.prb_first;
+  count = v.cfg.prb_count;
+  p = v.cfg.p;
+  if (prb < first || prb >= first + count) return 0;
+  int nb = count / p < 1 ? 1 : count / p;
+  int bundle = (prb - first) / p;
+  if (bundle > nb - 1) bundle = nb - 1;
+  if (!nkr_model_bundle_view(m, (uint32_t)gen, bundle, &v) || !v.valid) return 0;
+
+  /* Normalized layer symbols */
+  int64_t v_re[NKR_M_MAX_LAYERS], v_im[NKR_M_MAX_LAYERS];
+  for (int l = 0; l < NKR_M_MAX_LAYERS; l++) {
+    v_re[l] = 0;
+    v_im[l] = 0;
+    if (l >= v.cfg.k) continue;
+    int64_t x_re = (int16_t)(layers[l] & 0xFFFFu);
+    int64_t x_im = (int16_t)(layers[l] >> 16);
+    int64_t mant = v.beta[l] & 0x3FFFFu;
+    int e = (int)((v.beta[l] >> 18) & 63u);
+    int s = e > 16 ? e - 16 : 0;
+    v_re[l] = dl_rnd_sat((__int128)x_re * mant, s, 18);
+    v_im[l] = dl_rnd_sat((__int128)x_im * mant, s, 18);
+  }
+
+  /* Array sum and calibration of 1.0 (Q1.14) */
+  int beats = antennas / NKR_M_LANES;
+  for (int b = 0; b < beats; b++) {
+    dl_sat[h][b] = 0;
+    for (int i = 0; i < NKR_M_LANES; i++) {
+      int a = b * NKR_M_LANES + i;
+      __int128 s_re = 0, s_im = 0;
+      for (int l = 0; l < v.cfg.k; l++) {
+        int64_t ar = v.a_re[l][a], ai = v.a_im[l][a];
+        s_re += (__int128)ar * v_re[l] - (__int128)ai * v_im[l];
+        s_im += (__int128)ar * v_im[l] + (__int128)ai * v_re[l];
+      }
+      __int128 c_re = 16384;
+      int64_t o_re = nkr_m_rnd(c_re * s_re, 30);
+      int64_t o_im = nkr_m_rnd(c_re * s_im, 30);
+      int64_t q_re = nkr_m_sat(o_re, 16);
+      int64_t q_im = nkr_m_sat(o_im, 16);
+      if (q_re != o_re || q_im != o_im) dl_sat[h][b] = 1;
+      dl_beats[h][b][i] = ((uint32_t)(uint16_t)q_im << 16) | (uint32_t)(uint16_t)q_re;
+    }
+  }
+  return beats;
+}
+
+NKR_DPI int nkr_dpi_model_dl_beat(int h, int beat, svBitVecVal *data)
+{
+  if (!handle_ok(h) || beat < 0 || beat >= NKR_M_MAX_BEATS) return 0;
+  for (int i = 0; i < NKR_M_DATA_WORDS; i++) data[i] = dl_beats[h][beat][i];
+  return dl_sat[h][beat];
 }

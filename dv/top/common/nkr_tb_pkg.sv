@@ -152,6 +152,8 @@ package nkr_tb_pkg;
   localparam int ERR_COMMIT = 20;
   localparam int ERR_CFG_LATE = 22;
   localparam int ERR_PILOT_UNSET = 23;
+  localparam int ERR_STALE_EPOCH = 24;
+  localparam bit [31:0] ERR_MASK = 32'h01FF_FFFF;
 
   localparam int CNT_UL_RE_IN = 0;
   localparam int CNT_UL_RE_OUT = 1;
@@ -161,6 +163,8 @@ package nkr_tb_pkg;
   localparam int CNT_UL_OVF = 8;
   localparam int CNT_FRAMING = 13;
   localparam int CNT_FIFO_OVF = 14;
+  localparam int CNT_STALE_EPOCH = 16;
+  localparam int CNT_COUNT = 17;
 
   localparam int FL_NO_WEIGHTS = 0;
   localparam int FL_INVALID = 1;
@@ -664,20 +668,49 @@ package nkr_tb_pkg;
     nkr_scoreboard sb;
     longint res_in = 0;
 
+    // Beats held back from the model while a test settles the order of an
+    // APB write and a beat that met in the design
+    bit hold = 0;
+    bit [511:0] held_data[$];
+    bit [95:0] held_user[$];
+    bit held_last[$];
+    longint held_cycle[$];
+
     function new(virtual nkr_chip_if chip, int model_handle, nkr_scoreboard scoreboard);
       vif   = chip;
       model = model_handle;
       sb    = scoreboard;
     endfunction
 
+    function void feed(bit [511:0] data, bit [95:0] user, bit last, longint cycle);
+      int queued = nkr_dpi_model_ul_pending(model);
+      nkr_dpi_model_ul_beat(model, data, user, int'(last));
+      if (nkr_dpi_model_ul_pending(model) > queued) sb.input_re(cycle);
+    endfunction
+
+    // Feeds the held beats in order and stops holding
+    function void release_held();
+      hold = 0;
+      foreach (held_data[i]) feed(held_data[i], held_user[i], held_last[i], held_cycle[i]);
+      held_data.delete();
+      held_user.delete();
+      held_last.delete();
+      held_cycle.delete();
+    endfunction
+
     task run();
       forever begin
         @(posedge vif.clk);
         if (vif.rst_n === 1'b1 && vif.ul_in_tvalid === 1'b1 && vif.ul_in_tready === 1'b1) begin
-          int queued = nkr_dpi_model_ul_pending(model);
-          nkr_dpi_model_ul_beat(model, vif.ul_in_tdata, vif.ul_in_tuser, int'(vif.ul_in_tlast));
           if (vif.ul_in_tlast === 1'b1) res_in++;
-          if (nkr_dpi_model_ul_pending(model) > queued) sb.input_re(vif.cycle);
+          if (hold) begin
+            held_data.push_back(vif.ul_in_tdata);
+            held_user.push_back(vif.ul_in_tuser);
+            held_last.push_back(vif.ul_in_tlast);
+            held_cycle.push_back(vif.cycle);
+          end else begin
+            feed(vif.ul_in_tdata, vif.ul_in_tuser, vif.ul_in_tlast, vif.cycle);
+          end
         end
       end
     endtask

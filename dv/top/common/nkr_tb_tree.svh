@@ -5,44 +5,93 @@
 `ifndef NKR_TB_TREE_SVH
 `define NKR_TB_TREE_SVH
 
+import "DPI-C" function void nkr_dpi_model_merge_timeout(
+  input int h,
+  input int on
+);
+import "DPI-C" function int nkr_dpi_model_dl_expect(
+  input int h,
+  input int gen,
+  input int sc,
+  input bit [511:0] layers,
+  input int antennas
+);
+import "DPI-C" function int nkr_dpi_model_dl_beat(
+  input int h,
+  input int beat,
+  output bit [511:0] data
+);
+
 localparam int TREE_LATENCY_LIMIT = 1229;  // 2.5 us
 localparam int TREE_LINK_LIMIT    = 1400;
 localparam int TREE_MAX_BUNDLES   = 280;
-localparam int TREE_MODEL_MAX_ANT = 128;
+localparam int TREE_MODEL_MAX_ANT = 256;
+localparam int TREE_BEATS         = NKR_ANTENNAS / 16;
+
+localparam int TREE_ERR_CHILD_TO  = 6;
+localparam int TREE_ERR_STALE     = 7;
+localparam int TREE_ERR_MERGE_TO  = 8;
+localparam int TREE_ERR_LINK_CRC  = 13;
+localparam int TREE_ERR_REPLAY    = 14;
+localparam int TREE_ERR_LINK_DOWN = 15;
+localparam int TREE_ERR_CFG_MISM  = 21;
+
+localparam int TREE_CNT_STALE     = 7;
+localparam int TREE_CNT_CRC       = 9;
+localparam int TREE_CNT_REPLAY    = 10;
+localparam int TREE_CNT_DL_RE_IN  = 11;
+localparam int TREE_CNT_DL_RE_OUT = 12;
+
+localparam int TREE_FL_GEN_MISM   = 2;
+localparam int TREE_FL_MERGE_TO   = 7;
 
 // ERR bits a clean tree run leaves clear on every chip
 localparam int TREE_CLEAR_MASK = (1 << ERR_FRAMING) | (1 << ERR_CFG_ILLEGAL) | (1 << ERR_NO_SLOT) |
-    (1 << ERR_BUNDLE_TO) | (1 << 6) | (1 << 7) | (1 << 8) | (1 << ERR_GEN_MISM) | (1 << 13) |
-    (1 << 14) | (1 << 15) | (1 << ERR_UL_OVF) | (1 << ERR_FIFO_OVF) | (1 << ERR_NO_WEIGHTS) |
-    (1 << 21) | (1 << ERR_CFG_LATE) | (1 << ERR_PILOT_UNSET);
+    (1 << ERR_BUNDLE_TO) | (1 << TREE_ERR_CHILD_TO) | (1 << TREE_ERR_STALE) |
+    (1 << TREE_ERR_MERGE_TO) | (1 << ERR_GEN_MISM) | (1 << TREE_ERR_LINK_CRC) |
+    (1 << TREE_ERR_REPLAY) | (1 << TREE_ERR_LINK_DOWN) | (1 << ERR_UL_OVF) | (1 << ERR_FIFO_OVF) |
+    (1 << ERR_NO_WEIGHTS) | (1 << TREE_ERR_CFG_MISM) | (1 << ERR_CFG_LATE) | (1 << ERR_PILOT_UNSET);
 
-localparam int TREE_ERR_LINK_CRC = 13;
-localparam int TREE_ERR_REPLAY   = 14;
-localparam int TREE_CNT_CRC      = 9;
-localparam int TREE_CNT_REPLAY   = 10;
+// Flags of an RE that a tree fault may zero
+localparam bit [15:0] TREE_FAULT_FLAGS = (1 << FL_NO_WEIGHTS) | (1 << FL_INVALID) |
+    (1 << TREE_FL_GEN_MISM) | (1 << TREE_FL_MERGE_TO);
 
 // ============================================================================
 // State of the tree run
 // ============================================================================
 nkr_apb_driver tree_apb            [CHIPS];
 int            tree_block          [CHIPS];
+bit            tree_skip           [CHIPS];
 int            tree_per            = 1;
 int            tree_re_cycles      = RE_CYCLES;
 int            tree_drop_chip      = -1;
 bit            tree_child_counts   = 1'b1;
 bit            tree_model_err      = 1'b1;
+int            tree_allowed_child  = 0;
 longint        tree_stalls         = 0;
 longint        tree_last_beat      = 0;
 longint        tree_link_cycles    = -1;
 longint        tree_weight_max     = -1;
 longint        tree_weight_bundles = 0;
 longint        tree_poll_max       = 0;
+longint        tree_chip_weight    [CHIPS];
 longint        tree_other_out      [CHIPS];
 bit [63:0]     tree_digest;
 longint        tree_digest_res;
 bit            tree_counting       = 1'b0;
 int unsigned   tree_error_every    = 0;
 event          tree_error_change;
+int            tree_symbol_key     = -1;
+bit            tree_crc_injected   = 1'b0;
+
+// Root output checked here instead of the one-chip monitor, so that REs hit
+// by a fault may leave as flagged zeros
+bit            tree_own_monitor    = 1'b0;
+bit            tree_may_mark       = 1'b0;
+bit            tree_may            [bit [30:0]];
+longint        tree_may_count      = 0;
+longint        tree_may_flagged    = 0;
+longint        tree_merge_expected = 0;
 
 // Bundle polling
 bit            tree_poll_on        = 1'b0;
@@ -50,6 +99,24 @@ int            tree_pollers        = 0;
 longint        tree_poll_base      [CHIPS];
 int            tree_poll_count     [CHIPS];
 longint        tree_seen           [CHIPS][TREE_MAX_BUNDLES];
+
+// Downlink
+typedef struct {
+  bit [511:0] data;
+  bit [47:0]  user;
+  bit         last;
+} tree_dl_beat_t;
+
+bit            tree_dl_on          = 1'b0;
+int            tree_dl_gen         = 0;
+tree_dl_beat_t tree_dl_expected    [CHIPS][$];
+longint        tree_dl_beats       [CHIPS];
+longint        tree_dl_res         [CHIPS];
+longint        tree_dl_errors      = 0;
+longint        tree_dl_sent        = 0;
+longint        tree_dl_sat         = 0;
+longint        tree_dl_latency_max = 0;
+longint        tree_dl_in_cycle    [$];
 
 // ============================================================================
 // Monitors
@@ -90,6 +157,127 @@ for (genvar c = 1; c < CHIPS; c++) begin : g_tree_errors
     end
   end
 end
+
+// Faults on the upward line of each chip
+localparam int TREE_LINE_OK      = 0;
+localparam int TREE_LINE_DROP    = 1;  // detector frames removed
+localparam int TREE_LINE_CORRUPT = 2;  // detector frames fail their CRC
+
+int            tree_line_mode      [CHIPS];
+event          tree_fault_change;
+
+for (genvar c = 1; c < CHIPS; c++) begin : g_tree_faults
+  initial begin
+    forever begin
+      @(tree_fault_change);
+      u_harness.g_link[c].g_child.u_up.drop_detector    = tree_line_mode[c] == TREE_LINE_DROP;
+      u_harness.g_link[c].g_child.u_up.corrupt_detector = tree_line_mode[c] == TREE_LINE_CORRUPT;
+    end
+  end
+end
+
+task automatic tree_line_fault(int c, int mode);
+  tree_line_mode[c] = mode;
+  if (mode == TREE_LINE_CORRUPT) tree_crc_injected = 1'b1;
+  ->tree_fault_change;
+endtask
+
+function automatic int tree_parent(int c);
+  return (c == 3) ? 1 : 0;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Root output against the model
+// ----------------------------------------------------------------------------
+// An RE whose tag was marked while a fault was under way may leave either as
+// the model gives it or as zeros with a fault flag. Every other RE must equal
+// the model bit for bit.
+function automatic void tree_out_re(bit [511:0] d, bit [323:0] u, bit last, longint cycle);
+  bit [511:0] ed;
+  bit [323:0] eu;
+  int elast, mask, zeroed, k;
+  longint entered;
+  bit flagged_zero;
+
+  if (nkr_dpi_model_ul_pop(env.model, ed, eu, elast, mask, zeroed, k) == 0) begin
+    env.sb.report($sformatf("output with no expected RE: %s", env.sb.decode(d, u, 32'(last))));
+    return;
+  end
+  entered = env.sb.in_cycle.size() > 0 ? env.sb.in_cycle.pop_front() : cycle;
+  env.sb.checked++;
+  env.sb.flags_seen |= u[51:36];
+
+  flagged_zero = d == '0 && u[35:32] == 4'd0 && (u[51:36] & TREE_FAULT_FLAGS) != 0;
+  if (env.sb.same(d, u, last, ed, eu, elast, mask)) begin
+    nkr_dpi_model_measure(env.model, d, u);
+  end else if (tree_may.exists(eu[30:0]) && u[30:0] == eu[30:0] && last == 1'(elast) &&
+               flagged_zero) begin
+    tree_may_flagged++;
+  end else begin
+    env.sb.report($sformatf("RE %0d mismatch\n  got      %s\n  expected %s",
+                            env.sb.checked - 1, env.sb.decode(d, u, 32'(last)),
+                            env.sb.decode(ed, eu, elast)));
+  end
+  if (cycle - entered > env.sb.latency_max) env.sb.latency_max = cycle - entered;
+  env.sb.latency_sum += cycle - entered;
+endfunction
+
+task automatic tree_out_monitor();
+  forever begin
+    @(posedge u_harness.clk);
+    if (u_harness.vchip[0].rst_n === 1'b1 && u_harness.vchip[0].ul_out_tvalid === 1'b1 &&
+        u_harness.vchip[0].ul_out_tready === 1'b1) begin
+      tree_out_re(u_harness.vchip[0].ul_out_tdata, u_harness.vchip[0].ul_out_tuser,
+                  u_harness.vchip[0].ul_out_tlast, u_harness.vchip[0].cycle);
+    end
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Downlink output of every chip against the model of the whole array
+// ----------------------------------------------------------------------------
+task automatic tree_dl_monitor();
+  tree_dl_beat_t e;
+  longint took;
+  forever begin
+    @(posedge u_harness.clk);
+    for (int c = 0; c < CHIPS; c++) begin
+      if (!tree_dl_on || u_harness.vchip[c].rst_n !== 1'b1 ||
+          u_harness.vchip[c].dl_out_tvalid !== 1'b1 || u_harness.vchip[c].dl_out_tready !== 1'b1)
+        continue;
+      tree_dl_beats[c]++;
+      if (u_harness.vchip[c].dl_out_tlast === 1'b1) begin
+        tree_dl_res[c]++;
+        if (c == 0 && tree_dl_in_cycle.size() > 0) begin
+          took = u_harness.vchip[0].cycle - tree_dl_in_cycle.pop_front();
+          if (took > tree_dl_latency_max) tree_dl_latency_max = took;
+        end
+      end
+      if (tree_dl_expected[c].size() == 0) begin
+        tree_dl_errors++;
+        if (tree_dl_errors <= 10)
+          $display("FAIL %s: chip %0d DL beat with no expected beat, tuser %012x", env.name, c,
+                   u_harness.vchip[c].dl_out_tuser);
+        continue;
+      end
+      e = tree_dl_expected[c].pop_front();
+      if (u_harness.vchip[c].dl_out_tdata !== e.data || u_harness.vchip[c].dl_out_tuser !== e.user ||
+          u_harness.vchip[c].dl_out_tlast !== e.last) begin
+        tree_dl_errors++;
+        if (tree_dl_errors <= 10) begin
+          $display("FAIL %s: chip %0d DL beat mismatch, tuser %012x last %0d, expected %012x %0d",
+                   env.name, c, u_harness.vchip[c].dl_out_tuser, u_harness.vchip[c].dl_out_tlast,
+                   e.user, e.last);
+          for (int i = 0; i < 16; i++) begin
+            if (u_harness.vchip[c].dl_out_tdata[32*i+:32] !== e.data[32*i+:32])
+              $display("    lane %0d got %08x expected %08x", i,
+                       u_harness.vchip[c].dl_out_tdata[32*i+:32], e.data[32*i+:32]);
+          end
+        end
+      end
+    end
+  end
+endtask
 
 // ============================================================================
 // Start
@@ -137,6 +325,7 @@ task automatic tree_start(string name, longint max_cycles);
     tree_apb[c] = new(u_harness.vchip[c], nkr_dpi_model_new(NKR_ANTENNAS, NKR_LAYERS, NKR_PRBS));
   for (int c = 0; c < CHIPS; c++) begin
     tree_block[c] = c;
+    tree_skip[c] = 1'b0;
     tree_apb[c].idle();
     u_harness.vchip[c].ul_out_tready = 1'b1;
     u_harness.vchip[c].dl_in_tvalid  = 1'b0;
@@ -157,8 +346,17 @@ task automatic tree_start(string name, longint max_cycles);
   tree_preset_all(1'b0);
   fork
     env.watchdog();
-    env.omon.run();
+    tree_dl_monitor();
   join_none
+  if (tree_own_monitor) begin
+    fork
+      tree_out_monitor();
+    join_none
+  end else begin
+    fork
+      env.omon.run();
+    join_none
+  end
   repeat ($urandom_range(8, 3)) @(posedge u_harness.pclk);
   repeat ($urandom_range(12, 4)) @(posedge u_harness.clk);
   @(negedge u_harness.clk);
@@ -175,30 +373,42 @@ task automatic tree_start(string name, longint max_cycles);
   tree_counting = 1'b1;
 endtask
 
-// ROLE on every chip, then STATUS polled until every enabled port is up
-task automatic tree_link_up();
-  bit [31:0] status[CHIPS];
-  longint t0, round_start;
-  bit up;
-
-  t0 = u_harness.vchip[0].cycle;
-  for (int c = 0; c < CHIPS; c++) tree_apb[c].wr(REG_ROLE, tree_role(c));
+// STATUS of the listed chips polled until every enabled port is up
+task automatic tree_wait_links(bit chips[CHIPS], longint limit, output bit up,
+                               output longint took);
+  bit [31:0] status;
+  longint t0 = u_harness.vchip[0].cycle;
   do begin
-    round_start = u_harness.vchip[0].cycle;
+    took = u_harness.vchip[0].cycle - t0;
     up = 1'b1;
     for (int c = 0; c < CHIPS; c++) begin
-      tree_apb[c].rd(REG_STATUS, status[c]);
-      if ((status[c] & 7) != ((tree_role(c) >> 1) & 7)) up = 1'b0;
+      if (!chips[c]) continue;
+      tree_apb[c].rd(REG_STATUS, status);
+      if ((status & 7) != ((tree_role(c) >> 1) & 7)) up = 1'b0;
     end
-  end while (!up && u_harness.vchip[0].cycle - t0 < 10000);
-  tree_link_cycles = u_harness.vchip[0].cycle - t0;
-  for (int c = 0; c < CHIPS; c++)
-    env.note($sformatf("chip %0d ROLE %03x STATUS %03x", c, tree_role(c), status[c]));
+  end while (!up && u_harness.vchip[0].cycle - t0 < limit);
+endtask
+
+// ROLE on every chip, then STATUS polled until every enabled port is up
+task automatic tree_link_up();
+  bit [31:0] status;
+  bit all[CHIPS];
+  bit up;
+  longint took;
+
+  for (int c = 0; c < CHIPS; c++) all[c] = 1'b1;
+  for (int c = 0; c < CHIPS; c++) tree_apb[c].wr(REG_ROLE, tree_role(c));
+  tree_wait_links(all, 10000, up, took);
+  tree_link_cycles = took;
+  for (int c = 0; c < CHIPS; c++) begin
+    tree_apb[c].rd(REG_STATUS, status);
+    env.note($sformatf("chip %0d ROLE %03x STATUS %03x", c, tree_role(c), status));
+  end
   if (!up) begin
     env.fail("tree links not up within 10000 cycles of the first ROLE write");
-  end else if (round_start - t0 > longint'(TREE_LINK_LIMIT)) begin
+  end else if (took > longint'(TREE_LINK_LIMIT)) begin
     env.fail($sformatf("tree links up only %0d cycles after the first ROLE write, limit %0d",
-                       round_start - t0, TREE_LINK_LIMIT));
+                       took, TREE_LINK_LIMIT));
   end
 endtask
 
@@ -237,33 +447,60 @@ task automatic tree_schedule(int at_slot, int classes[14]);
   env.sched_copy[at_slot] = v;
 endtask
 
-task automatic tree_pilots(int sc_lo, int sc_hi);
+task automatic tree_pilots_of(int c, int sc_lo, int sc_hi);
   for (int s = sc_lo; s < sc_hi; s++)
-    tree_wr(REG_PILOT_BASE + 16'(4 * s), nkr_dpi_gen_pilot(env.gen, s));
+    tree_apb[c].wr(REG_PILOT_BASE + 16'(4 * s), nkr_dpi_gen_pilot(env.gen, s));
+endtask
+
+// Every chip's table written at the same time. The outer fork keeps the
+// wait to these writers, not the monitors that the test has started.
+task automatic tree_pilots(int sc_lo, int sc_hi);
+  fork
+    begin
+      for (int c = 0; c < CHIPS; c++) begin
+        automatic int chip = c;
+        fork
+          tree_pilots_of(chip, sc_lo, sc_hi);
+        join_none
+      end
+      wait fork;
+    end
+  join
 endtask
 
 // ============================================================================
 // Traffic
 // ============================================================================
 // Every chip takes its own block of beats of the RE in the same cycles. The
-// model takes the whole RE in array order, whatever the blocks.
+// model takes the whole RE in array order, whatever the blocks. A chip in
+// tree_skip gets no beat, so a data RE leaves the root incomplete.
 task automatic tree_send_re(input bit [30:0] tag, input bit pilot);
   bit [511:0] data[16];
   bit [95:0] user;
   int n, queued, period, cycles;
   int next[CHIPS];
   bit busy;
+  bit incomplete = 1'b0;
   longint last_beat = 0;
 
   n = nkr_dpi_gen_re(env.gen, int'(tag), int'(pilot), user);
   tree_per = n / CHIPS;
   period = (tree_per > tree_re_cycles) ? tree_per : tree_re_cycles;
   for (int b = 0; b < n; b++) nkr_dpi_gen_beat(env.gen, b, data[b]);
+  for (int c = 1; c < CHIPS; c++) if (tree_skip[c]) incomplete = 1'b1;
+  if (!pilot && tree_may_mark) begin
+    tree_may[tag] = 1'b1;
+    tree_may_count++;
+  end
+  if (!pilot && incomplete) tree_merge_expected++;
   queued = nkr_dpi_model_ul_pending(env.model);
+  nkr_dpi_model_merge_timeout(env.model, int'(!pilot && incomplete));
   for (int b = 0; b < n; b++)
     nkr_dpi_model_ul_beat(env.model, data[b], user, int'(b == n - 1));
+  nkr_dpi_model_merge_timeout(env.model, 0);
 
-  for (int c = 0; c < CHIPS; c++) next[c] = (pilot && c == tree_drop_chip) ? tree_per : 0;
+  for (int c = 0; c < CHIPS; c++)
+    next[c] = ((pilot && c == tree_drop_chip) || tree_skip[c]) ? tree_per : 0;
   cycles = 0;
   do begin
     @(negedge u_harness.clk);
@@ -372,6 +609,10 @@ task automatic tree_timed_pilot(int at_sfn, int at_slot, int sym, int sc_lo, int
         ready = tree_seen[c][b] - pilot_end[b];
       end
     end
+    for (int c = 0; c < CHIPS; c++) begin
+      if (tree_poll_count[c] > b && tree_seen[c][b] - pilot_end[b] > tree_chip_weight[c])
+        tree_chip_weight[c] = tree_seen[c][b] - pilot_end[b];
+    end
     if (ready < 0) continue;
     tree_weight_bundles++;
     if (ready > tree_weight_max) tree_weight_max = ready;
@@ -382,6 +623,7 @@ endtask
 task automatic tree_run_symbol(int at_sfn, int at_slot, int sym, int sc_lo, int sc_hi);
   longint t0 = u_harness.vchip[0].cycle;
   bit pilot = env.class_of(at_slot, sym) == CLASS_PILOT;
+  tree_symbol_key = (at_slot << 4) | sym;
   if (pilot && tree_drop_chip < 0) begin
     tree_timed_pilot(at_sfn, at_slot, sym, sc_lo, sc_hi, env.symbol_period);
   end else begin
@@ -409,12 +651,10 @@ endtask
 // ============================================================================
 // Scenario shared by the pair, order and replay tests
 // ============================================================================
-// Two slots of use case 1 form over a short range (pilot on symbol 2, data
-// on 3 to 5), first MMSE on a Rayleigh channel and then ZF on a correlated
-// one at 30 dB condition number
-task automatic tree_short_slots(int prb_count);
-  int classes[14] = '{0, 0, CLASS_PILOT, CLASS_DATA, CLASS_DATA, CLASS_DATA, 0, 0, 0, 0, 0, 0,
-                      0, 0};
+// Use case 1 form over a short range (pilot on symbol 2, data on 3 to 5),
+// MMSE on a Rayleigh channel in even slots and ZF on a correlated one at
+// 30 dB condition number in odd slots
+task automatic tree_short_setup(int prb_count);
   env.sc.k         = NKR_LAYERS;
   env.sc.l         = 4;
   env.sc.p         = 2;
@@ -422,18 +662,130 @@ task automatic tree_short_slots(int prb_count);
   env.sc.prb_count = prb_count;
   env.sc.bto       = 4096;
   tree_pilots(env.sc.prb_first * 12, (env.sc.prb_first + prb_count) * 12);
+endtask
 
+task automatic tree_short_channel(int i);
+  env.sc.chan     = i % 2;
+  env.sc.zf       = i % 2;
+  env.sc.cond_db  = (i % 2 == 0) ? 0.0 : 30.0;
+  env.sc.snr_db   = (i % 2 == 0) ? 20.0 : 30.0;
+  env.sc.rms_dbfs = (i % 2 == 0) ? -18.0 : -24.0;
+endtask
+
+task automatic tree_short_slots(int prb_count);
+  int classes[14] = '{0, 0, CLASS_PILOT, CLASS_DATA, CLASS_DATA, CLASS_DATA, 0, 0, 0, 0, 0, 0,
+                      0, 0};
+  tree_short_setup(prb_count);
   for (int i = 0; i < 2; i++) begin
-    env.sc.chan     = i;
-    env.sc.zf       = i;
-    env.sc.cond_db  = (i == 0) ? 0.0 : 30.0;
-    env.sc.snr_db   = (i == 0) ? 20.0 : 30.0;
-    env.sc.rms_dbfs = (i == 0) ? -18.0 : -24.0;
+    tree_short_channel(i);
     env.clear_phase();
     tree_run_next_slot(classes, 2, 5);
     env.drain();
     env.check_accuracy($sformatf("slot %0d", i));
   end
+endtask
+
+// ============================================================================
+// Faults
+// ============================================================================
+// A chip after its core reset: ROLE, its links and its pilot table. The
+// shadow set, schedule and commit follow with the next slot on every chip.
+task automatic tree_rejoin_chip(int c, int sc_lo, int sc_hi, output longint took);
+  bit chips[CHIPS];
+  bit up;
+  longint t0 = u_harness.vchip[0].cycle;
+  longint waited;
+
+  while (u_harness.vchip[c].ul_in_tready !== 1'b1) @(posedge u_harness.clk);
+  tree_apb[c].wr(REG_ROLE, tree_role(c));
+  for (int i = 0; i < CHIPS; i++) chips[i] = (i == c || i == tree_parent(c) || tree_parent(i) == c);
+  tree_wait_links(chips, 10000, up, waited);
+  took = u_harness.vchip[0].cycle - t0;
+  if (!up) env.fail($sformatf("chip %0d links not up again within 10000 cycles", c));
+  tree_pilots_of(c, sc_lo, sc_hi);
+endtask
+
+// ============================================================================
+// Downlink
+// ============================================================================
+// Layer symbols of one downlink symbol at the root, one RE a beat while
+// dl_in_tready allows. Each accepted RE gives every chip the expected beats
+// of its own antenna block.
+task automatic tree_dl_symbol(int at_sfn, int at_slot, int sym, int sc_lo, int sc_hi, int amplitude);
+  bit [511:0] layers;
+  bit [511:0] beat;
+  bit [30:0] tag;
+  int n, sat;
+  tree_dl_beat_t e;
+
+  tree_dl_on = 1'b1;
+  for (int s = sc_lo; s < sc_hi; s++) begin
+    tag = make_tag(s, at_sfn, at_slot, sym);
+    for (int l = 0; l < 16; l++) begin
+      int re = $urandom_range(2 * amplitude, 0) - amplitude;
+      int im = $urandom_range(2 * amplitude, 0) - amplitude;
+      layers[32*l+:32] = {16'(im), 16'(re)};
+    end
+    @(negedge u_harness.clk);
+    u_harness.vchip[0].dl_in_tvalid = 1'b1;
+    u_harness.vchip[0].dl_in_tdata  = layers;
+    u_harness.vchip[0].dl_in_tuser  = {1'b0, tag};
+    u_harness.vchip[0].dl_in_tlast  = (s == sc_hi - 1);
+    do @(posedge u_harness.clk); while (u_harness.vchip[0].dl_in_tready !== 1'b1);
+    tree_dl_sent++;
+    tree_dl_in_cycle.push_back(u_harness.vchip[0].cycle);
+
+    n = nkr_dpi_model_dl_expect(env.model, tree_dl_gen, s, layers, CHIPS * NKR_ANTENNAS);
+    if (n == 0) begin
+      env.fail($sformatf("DL subcarrier %0d: the model holds no valid bundle of generation %05x",
+                         s, tree_dl_gen));
+      continue;
+    end
+    for (int c = 0; c < CHIPS; c++) begin
+      for (int b = 0; b < TREE_BEATS; b++) begin
+        sat = nkr_dpi_model_dl_beat(env.model, tree_block[c] * TREE_BEATS + b, beat);
+        e.data = beat;
+        e.user = {8'd0, 4'd0, 1'(sat), 3'd0, 1'b0, tag};
+        e.last = (b == TREE_BEATS - 1);
+        if (sat != 0) tree_dl_sat++;
+        tree_dl_expected[c].push_back(e);
+      end
+    end
+  end
+  @(negedge u_harness.clk);
+  u_harness.vchip[0].dl_in_tvalid = 1'b0;
+  u_harness.vchip[0].dl_in_tlast  = 1'b0;
+  u_harness.vchip[0].dl_in_tdata  = '0;
+endtask
+
+// Every chip's downlink output drained and counted
+task automatic tree_dl_drain(int limit);
+  longint t0 = u_harness.vchip[0].cycle;
+  bit pending;
+  bit [31:0] v;
+  do begin
+    @(posedge u_harness.clk);
+    pending = 1'b0;
+    for (int c = 0; c < CHIPS; c++) if (tree_dl_expected[c].size() != 0) pending = 1'b1;
+  end while (pending && u_harness.vchip[0].cycle - t0 < longint'(limit));
+  repeat (64) @(posedge u_harness.clk);
+  for (int c = 0; c < CHIPS; c++) begin
+    if (tree_dl_expected[c].size() != 0)
+      env.fail($sformatf("chip %0d: %0d DL beats missing after %0d cycles", c,
+                         tree_dl_expected[c].size(), limit));
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * TREE_CNT_DL_RE_OUT), v);
+    env.note($sformatf("chip %0d DL beats %0d, REs %0d, DL_RE_OUT %0d", c, tree_dl_beats[c],
+                       tree_dl_res[c], v));
+    if (longint'(v) != tree_dl_sent)
+      env.fail($sformatf("chip %0d DL_RE_OUT %0d, expected %0d", c, v, tree_dl_sent));
+    if (tree_dl_res[c] != tree_dl_sent)
+      env.fail($sformatf("chip %0d gave %0d DL REs for %0d sent", c, tree_dl_res[c],
+                         tree_dl_sent));
+  end
+  tree_apb[0].rd(REG_CNT_BASE + 16'(4 * TREE_CNT_DL_RE_IN), v);
+  if (longint'(v) != tree_dl_sent)
+    env.fail($sformatf("root DL_RE_IN %0d, expected %0d", v, tree_dl_sent));
+  if (tree_dl_errors != 0) env.fail($sformatf("%0d DL beats differ from the model", tree_dl_errors));
 endtask
 
 // ============================================================================
@@ -447,10 +799,16 @@ task automatic tree_check_chips(int allowed);
   longint expected_in = longint'(nkr_dpi_model_figure(env.model, "cnt0"));
   longint expected_ok = longint'(nkr_dpi_model_figure(env.model, "cnt3"));
   longint expected_bad = longint'(nkr_dpi_model_figure(env.model, "cnt4"));
+  int chip_allowed;
 
-  env.check_stream_counters();
+  if (tree_own_monitor) begin
+    tree_check_root_counters();
+  end else begin
+    env.check_stream_counters();
+  end
   if (tree_model_err) env.check_err(TREE_CLEAR_MASK & ~allowed);
   for (int c = 0; c < CHIPS; c++) begin
+    chip_allowed = allowed | ((c == 0) ? 0 : tree_allowed_child);
     tree_apb[c].rd(REG_ERR, err);
     tree_apb[c].rd(REG_CNT_BASE + 16'(4 * TREE_CNT_CRC), crc);
     tree_apb[c].rd(REG_CNT_BASE + 16'(4 * TREE_CNT_REPLAY), replay);
@@ -461,9 +819,9 @@ task automatic tree_check_chips(int allowed);
                        status));
     if ((status & 7) != ((tree_role(c) >> 1) & 7))
       env.fail($sformatf("chip %0d STATUS %03x: a tree port is down at the end", c, status));
-    if ((err & TREE_CLEAR_MASK & ~allowed) != 0)
+    if ((err & TREE_CLEAR_MASK & ~chip_allowed) != 0)
       env.fail($sformatf("chip %0d ERR 0x%06x has unexpected bits 0x%06x", c, err,
-                         err & TREE_CLEAR_MASK & ~allowed));
+                         err & TREE_CLEAR_MASK & ~chip_allowed));
     if (c == 0) continue;
     if (tree_other_out[c] != 0)
       env.fail($sformatf("chip %0d offered uplink output in %0d cycles", c, tree_other_out[c]));
@@ -483,8 +841,29 @@ task automatic tree_check_chips(int allowed);
   end
   $display("FIGURES %s: link CRC errors %0d, replays %0d, over all chips", env.name, crc_sum,
            replay_sum);
-  if ((allowed & (1 << TREE_ERR_LINK_CRC)) != 0 && (crc_sum == 0 || replay_sum == 0))
+  if (tree_crc_injected && (crc_sum == 0 || replay_sum == 0))
     env.fail("bit errors were injected but no CRC error or replay was counted");
+endtask
+
+// Root counters when faults may flag REs the model gives unflagged
+task automatic tree_check_root_counters();
+  bit [31:0] v;
+  int counters[5] = '{CNT_UL_RE_IN, CNT_UL_RE_OUT, CNT_UL_RE_FLAG, CNT_BUNDLE_OK, CNT_BUNDLE_BAD};
+  for (int i = 0; i < 5; i++) begin
+    longint expected = longint'(nkr_dpi_model_figure(env.model, $sformatf("cnt%0d", counters[i])));
+    if (counters[i] == CNT_UL_RE_FLAG) expected += tree_may_flagged;
+    tree_apb[0].rd(REG_CNT_BASE + 16'(4 * counters[i]), v);
+    if (longint'(v) != expected)
+      env.fail($sformatf("root counter %0d reads %0d, expected %0d", counters[i], v, expected));
+  end
+endtask
+
+// ERR bits that one chip must show
+task automatic tree_expect_err(int c, int bits, string why);
+  bit [31:0] err;
+  tree_apb[c].rd(REG_ERR, err);
+  if ((err & bits) != bits)
+    env.fail($sformatf("chip %0d ERR 0x%06x lacks 0x%06x (%s)", c, err, bits & ~err, why));
 endtask
 
 // Figures of the tree, then the common verdict. With targets the use case 1
@@ -495,6 +874,20 @@ task automatic tree_finish(bit check_targets);
            tree_link_cycles);
   $display("FIGURES %s: output digest %016x over %0d REs", env.name, tree_digest,
            tree_digest_res);
+  if (tree_weight_max >= 0) begin
+    string chips = "";
+    for (int c = 0; c < CHIPS; c++) chips = {chips, $sformatf(" %0d", tree_chip_weight[c])};
+    $display("FIGURES %s: weight ready of each chip's counted bundles, worst%s cycles", env.name,
+             chips);
+  end
+  if (tree_own_monitor) begin
+    $display("FIGURES %s: %0d REs marked under a fault, %0d of them flagged zeros, %0d MERGE_TO REs expected",
+             env.name, tree_may_count, tree_may_flagged, tree_merge_expected);
+  end
+  if (tree_dl_sent > 0) begin
+    $display("FIGURES %s: %0d DL REs sent, every chip's beats compared, %0d saturated beats, root DL latency max %0d cycles",
+             env.name, tree_dl_sent, tree_dl_sat, tree_dl_latency_max);
+  end
   env.weight_ready_max = tree_weight_max;
   env.weight_bundles = tree_weight_bundles;
   env.weight_poll_max = tree_poll_max;

@@ -4,6 +4,8 @@
 // builds: a64_l16_c1
 // seeds: 1 2 3
 
+`include "nkr_tb_dl.svh"
+
 task automatic regs_expect_read(bit [15:0] addr, bit [31:0] expected, string what);
   bit [31:0] v;
   bit err;
@@ -79,7 +81,7 @@ task automatic test_regs();
       32'h0000_FFFF,
       32'h0000_FFFF,
       32'h8000_7FFF,
-      32'h00FF_FFFF,
+      ERR_MASK,
       32'h0FFF_FFFF
   };
   bit [31:0] rw_reset[RW_REGS] = '{
@@ -125,10 +127,18 @@ task automatic test_regs();
   bit [31:0] active_before[12];
   longint sum;
   int count;
+  nkr_dl_bench bench;
+  int dl_lo;
+  int dl_hi;
+  int dl_saturated;
   #0.001;
   env = new("regs", u_harness.vchip[0], NKR_ANTENNAS, NKR_LAYERS, NKR_PRBS);
   env.max_cycles = 1_500_000;
+  bench = new(env, NKR_LAYERS);
+  bench.report_leakage = 0;
+  bench.idle();
   env.start();
+  bench.start();
 
   // ========================================================================
   // Identity and reset values
@@ -144,11 +154,15 @@ task automatic test_regs();
   regs_expect_read(REG_STATUS, 0, "STATUS");
   regs_expect_read(REG_ERR, 0, "ERR");
   regs_expect_read(REG_IRQ_STATUS, 0, "IRQ_STATUS");
-  for (int n = 0; n < 16; n++) regs_expect_read(REG_CNT_BASE + 16'(4 * n), 0, $sformatf("CNT %0d", n));
+  for (int n = 0; n < CNT_COUNT; n++) begin
+    regs_expect_read(REG_CNT_BASE + 16'(4 * n), 0, $sformatf("CNT %0d", n));
+  end
   for (int s = 0; s < 20; s++)
   regs_expect_read(REG_SCHED_BASE + 16'(4 * s), 0, $sformatf("SCHED %0d", s));
-  for (int a = 0; a < NKR_ANTENNAS; a += 7)
-  regs_expect_read(REG_SAT_BASE + 16'(4 * a), 0, $sformatf("SAT %0d", a));
+  for (int a = 0; a < NKR_ANTENNAS; a++) begin
+    regs_expect_read(REG_SAT_BASE + 16'(4 * a), 0, $sformatf("SAT %0d", a));
+    regs_expect_read(REG_DL_SAT_BASE + 16'(4 * a), 0, $sformatf("DL_SAT %0d", a));
+  end
   if (u_harness.vchip[0].irq !== 1'b0) env.fail("irq high after reset");
 
   // ========================================================================
@@ -177,6 +191,21 @@ task automatic test_regs();
   env.apb.write(REG_ACTIVE_OFS + REG_CFG_LAYERS, 32'h3, err);
   regs_expect_read(REG_ACTIVE_OFS + REG_CFG_LAYERS, 32'h10, "ACTIVE CFG_LAYERS after a write");
 
+  // Writing the unused ERR bits clears nothing, and they read zero
+  env.apb.rd(REG_ERR, v);
+  env.apb.wr(REG_ERR, ~ERR_MASK);
+  env.apb.rd(REG_ERR, w);
+  if ((w & ~ERR_MASK) != 0 || (v & ~w) != 0) begin
+    env.fail($sformatf("ERR 0x%08x became 0x%08x after writing its unused bits", v, w));
+  end
+
+  // New read-clear registers before any traffic
+  env.apb.wr(REG_CNT_BASE + 16'(4 * CNT_STALE_EPOCH), 32'hFFFF_FFFF);
+  regs_expect_read(REG_CNT_BASE + 16'(4 * CNT_STALE_EPOCH), 0, "STALE_EPOCH counter after a write");
+  env.apb.wr(REG_DL_SAT_BASE + 16'(4 * (NKR_ANTENNAS - 1)), 32'hFFFF_FFFF);
+  regs_expect_read(REG_DL_SAT_BASE + 16'(4 * (NKR_ANTENNAS - 1)), 0,
+                   $sformatf("DL_SAT %0d after a write", NKR_ANTENNAS - 1));
+
   // ========================================================================
   // Unlisted addresses
   // ========================================================================
@@ -184,13 +213,17 @@ task automatic test_regs();
   regs_expect_slverr(16'h000C);
   regs_expect_slverr(16'h0060);
   regs_expect_slverr(16'h007C);
-  regs_expect_slverr(16'h00C0);
+  regs_expect_slverr(REG_CNT_BASE + 16'(4 * CNT_COUNT));
+  regs_expect_slverr(16'h00FC);
   regs_expect_slverr(16'h0100);
   regs_expect_slverr(16'h010C);
   regs_expect_slverr(16'h013C);
   regs_expect_slverr(16'h0200);
   regs_expect_slverr(REG_SCHED_BASE + 16'(4 * 20));
   regs_expect_slverr(REG_SAT_BASE + 16'(4 * NKR_ANTENNAS));
+  regs_expect_slverr(16'h0BFC);
+  regs_expect_slverr(REG_DL_SAT_BASE + 16'(4 * NKR_ANTENNAS));
+  regs_expect_slverr(16'h0FFC);
   regs_expect_slverr(16'h3FFC);
   regs_expect_slverr(REG_CAL_BASE + 16'(4 * NKR_ANTENNAS));
   regs_expect_slverr(16'hFFFC);
@@ -356,9 +389,9 @@ task automatic test_regs();
   regs_expect_read(REG_ERR, v, "ERR after writing zero");
 
   // The interrupt follows an enabled bit
-  env.apb.wr(REG_IRQ_EN, 32'(1 << ERR_CFG_ILLEGAL) | 32'(1 << ERR_FIFO_OVF));
-  regs_expect_read(REG_IRQ_STATUS, v & (32'(1 << ERR_CFG_ILLEGAL) | 32'(1 << ERR_FIFO_OVF)),
-              "IRQ_STATUS");
+  w = 32'(1 << ERR_CFG_ILLEGAL) | 32'(1 << ERR_FIFO_OVF) | 32'(1 << ERR_STALE_EPOCH);
+  env.apb.wr(REG_IRQ_EN, w);
+  regs_expect_read(REG_IRQ_STATUS, v & w, "IRQ_STATUS");
   repeat (20) @(posedge u_harness.clk);
   if (u_harness.vchip[0].irq !== 1'(v[ERR_CFG_ILLEGAL])) begin
     env.fail("irq does not follow the enabled CFG_ILLEGAL bit");
@@ -405,5 +438,37 @@ task automatic test_regs();
   end
   env.apb.wr(REG_SAT_BASE + 16'(4 * 2), 32'h0);
   regs_expect_read(REG_SAT_BASE + 16'(4 * 2), 0, "SAT 2 after a write");
-  env.finish(0);
+  regs_expect_read(REG_CNT_BASE + 16'(4 * CNT_STALE_EPOCH), 0, "STALE_EPOCH counter of one chip");
+
+  // ========================================================================
+  // Downlink saturation counters
+  // ========================================================================
+  // A downlink symbol near full scale on the last generation, with the
+  // calibration of the first four antennas near 2 + 2j
+  dl_lo = env.sc.prb_first * 12;
+  dl_hi = (env.sc.prb_first + env.sc.prb_count) * 12;
+  env.apb.wr(REG_ROLE, DL_ROLE);
+  for (int a = 0; a < 4; a++) env.apb.wr(REG_CAL_BASE + 16'(4 * a), 32'h7FFF_7FFF);
+  bench.rms_dbfs = -1.0;
+  bench.send_symbol(env.pos_sfn, env.pos_slot, 5, dl_lo, dl_hi);
+  bench.drain();
+  bench.check_antenna_sat();
+  bench.check_counters();
+  dl_saturated = 0;
+  for (int a = 0; a < NKR_ANTENNAS; a++) begin
+    automatic longint e = longint'(nkr_dpi_dl_figure(bench.dl, $sformatf("sat%0d", a)));
+    if (e != 0) dl_saturated++;
+  end
+  if (dl_saturated == 0) env.fail("the downlink model saw no saturated antenna");
+
+  // A read returns the count and leaves it, any write clears it
+  bench.check_antenna_sat();
+  for (int a = 0; a < 4; a++) begin
+    env.apb.rd(REG_DL_SAT_BASE + 16'(4 * a), v);
+    env.apb.wr(REG_DL_SAT_BASE + 16'(4 * a), $urandom);
+    regs_expect_read(REG_DL_SAT_BASE + 16'(4 * a), 0,
+                     $sformatf("DL_SAT %0d after a write (was %0d)", a, v));
+  end
+  bench.check_antenna_sat();
+  bench.finish(0);
 endtask

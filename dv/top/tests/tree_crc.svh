@@ -11,6 +11,7 @@
 task automatic test_tree_crc();
   tree_start("tree_crc", 2_000_000);
   tree_error_every = (env.seed % 2 == 1) ? 300 : 211;
+  tree_crc_injected = 1'b1;
   ->tree_error_change;
   env.note($sformatf("one beat in %0d corrupted on every line", tree_error_every));
   tree_link_up();

@@ -20,6 +20,7 @@ task automatic test_tree_quad_full();
   env.sc.prb_first = 0;
   env.sc.prb_count = 273;
   env.sc.bto       = WEIGHT_DEADLINE;
+  if ($value$plusargs("bto=%d", env.sc.bto)) env.note($sformatf("CFG_BTO %0d", env.sc.bto));
   tree_pilots(0, 273 * 12);
 
   // A bundle not valid within 2 us times out and its REs fail the comparison
