@@ -1,3 +1,4 @@
+dv/top/common/tb.vlt
 +incdir+rtl/include
 +incdir+dv/top/common
 +incdir+dv/top/tests
