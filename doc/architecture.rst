@@ -212,10 +212,35 @@ calibration coefficient c_a (CAL register, Q1.14 I and Q) the output sample is
 ``o_a = sat_16(rnd(c_a * s_a, 30))``
 
 taken from the exact complex product, so ``o_a = c_a * sum_l beta_l * a_la *
-x_l`` in input units. A clamp sets the saturation flag of the beat, and the
-beat counts once in DL_SAT. Every rounding depends on one RE and one antenna
-alone and beta_l comes from the root, so a chip built for 128 antennas gives
-exactly what two 64-antenna chips give.
+x_l`` in input units. beta_l gives the weight row of layer l unit norm over the
+antennas of the whole tree (numerics document), so every layer is sent with
+the power of its symbols, apart from the calibration magnitudes. Every
+rounding depends on one RE and one antenna alone and beta_l comes from the
+root, so a chip built for 128 antennas gives exactly what two 64-antenna chips
+give.
+
+A clamp of o_a sets SAT on its beat, and the RE counts once in DL_SAT a of
+that antenna. A clamp of any v_l sets SAT on every beat of the RE and counts
+in no per-antenna register, because it concerns all antennas. It is not
+reported for an RE that is output as zeros. The DL_SAT counter and error take
+every beat with SAT.
+
+The inter-layer leakage of the requirements is defined on the output samples
+through a reciprocal channel. User l receives ``r_l = sum_a g_al * o_a``, where
+``g_al = h_al * e_a`` is the bundle's channel estimate h (the channel the
+weights were computed from) times a calibration error e_a that the CAL table
+undoes (``c_a = 1/e_a``). The reference is the double-precision precoder of the
+same mode (ZF or MMSE) with exact calibration and unit-norm rows, each layer
+scaled to the design's own gain of that layer, so that the rounding of beta_l
+is not leakage. With T' the layer matrix of the reference through g, the
+leakage of layer l over the REs of one bundle in one symbol is
+
+``L_l = sum |r_l - sum_m T'_lm * x_m|^2 / sum |T_ll * x_l|^2``
+
+with T the layer matrix of the design. For ZF T' is diagonal, so L_l holds all
+the power of the other layers. For MMSE it leaves out the regularization's own
+cross terms, which belong to the algorithm. The requirement's figure is the
+worst L_l over layers and bundle runs, and its limit is -40 dB.
 
 4. Units and interfaces
 =======================
@@ -367,12 +392,24 @@ energy, degrees of freedom), followed by ``NKR_GB_BEATS`` body beats of five
 The merge buffer holds four bundles, one entry for each generation and
 bundle. The local sum and each enabled child's frame join the entry of their
 bundle or open a free one, and the entry's child timer (``cfg_child_timeout``)
-starts when it opens. Entries leave oldest first, once the local sum and every
-enabled child are in or when the timer has run out. A local sum whose rows
-are already being read is always waited for. A child whose configuration id
-differs from the entry's is left out with CFG_MISM. A bundle that leaves
-without every enabled child carries INCOMPLETE up the tree and raises
-CHILD_TO. A frame whose bundle is not newer than the last one sent is stale
+starts when it opens. Entries leave oldest first. An entry starts to leave as
+soon as the local sum is in and the tag beat of every enabled child has
+arrived, and it then sends each body beat once every included child has
+written that beat, so a middle chip passes a child's Gram upward at the pace
+it arrives instead of after its last beat. The last two body beats wait until
+every included child's frame has ended with the right length. When the timer
+runs out before every tag is in, the entry leaves with the local sum and the
+children whose frames are complete. A local sum whose rows are already being
+read is always waited for. A child whose configuration id differs from the
+entry's is left out with CFG_MISM. A bundle that leaves without every enabled
+child carries INCOMPLETE up the tree and raises CHILD_TO.
+
+An included child whose frame ends short or long, or that is still sending
+when the entry's timer runs out, cuts the frame being sent. Its next beat
+carries last, so the frame is shorter than a Gram frame and the parent's gram
+(or inv at the root) drops it as a bad frame. The cut raises CHILD_TO, and
+the parent's own timer then closes the bundle INCOMPLETE, or inv marks it
+invalid. A frame whose bundle is not newer than the last one sent is stale
 and is dropped, raising and counting STALE. The included sums are added
 modulo 2^44.
 
@@ -401,6 +438,15 @@ through load port ld1. Both loaders write the sets through one quad port,
 because the store returns at most one read a cycle. The metadata of a
 downlink load goes to dl on ``wgen_dl_meta`` and not into the set.
 
+wgen counts the body beats of every inverse frame. A frame whose last beat
+comes early, or whose expected final beat lacks last, marks its context cut.
+The bundle still runs through the find, the rows and the metadata write,
+with the missing mu rows taken from whatever the staging RAM holds, because
+the later stages may already be working on it. Its weight quads are dropped
+instead of written, so the slot keeps its estimates, and the metadata write
+marks the slot invalid with zero layer fields. Beats after the expected end
+of a long frame are skipped up to its last beat.
+
 mac takes the data REs from ing and hands one result per RE to post:
 ``mac_re_valid``, ``mac_re_part[48*NKR_LAYERS]`` (P_l as {Q, I} 24-bit),
 ``mac_re_tag``, ``mac_re_gen``, ``mac_re_bundle``, ``mac_re_flags[16]`` and
@@ -422,9 +468,10 @@ calibrates, rounds and clamps the lane sums into the DL output. At the root it
 also sends every RE down the tree on ``dl_dn_*``. A layer frame is three
 256-bit beats, the last one marked: a header beat (tag at [30:0], generation
 at [49:31], generation valid at [50], last RE of the symbol at [51]) and then
-layers 0 to 7 and layers 8 to 15 of the RE. A frame cut short by a link flush
-can give one malformed RE, after which the next frame's last beat realigns
-the assembly.
+layers 0 to 7 and layers 8 to 15 of the RE. A frame whose last beat is not
+its third is dropped whole with FRAMING. The link ends a packet cut by a
+session flush with its last flag, so the next frame is assembled from its own
+first beat.
 
 The root takes the newest completed pilot generation from ing's pilot beats: a
 generation is complete when the last beat of its last bundle's last RE has
@@ -454,8 +501,10 @@ mac_dl_ld_set            1                   mac     set given with the handshak
 mac_dl_ld_done           1                   mac     load finished
 mac_dl_ld_status         NKR_LD_W            mac     NKR_LD_* of the load
 wgen_dl_meta             NKR_META_W          wgen    metadata of the last OK load
-mac_dl_lost              1                   mac     the set was taken back
-dl_mac_free              1                   dl      the run has left its set
+mac_dl_lost              1                   mac     a set was taken back
+mac_dl_lost_set          1                   mac     that set, with mac_dl_lost
+dl_mac_free              1                   dl      a run has left its set
+dl_mac_free_set          1                   dl      that set, with dl_mac_free
 dl_mac_valid             1                   dl      precoding beat
 mac_dl_ready             1                   mac
 dl_mac_beat              NKR_BEAT_IDX_W      dl
@@ -465,9 +514,12 @@ dl_mac_sym               16 x 36             dl      v_l of layer l on lane l
 dl_mac_user              48                  dl      tag and flags, as DL TUSER
 =======================  ==================  ======  =================================
 
-mac forwards a downlink load to wgen on ``mac_wgen_dl_*`` (valid, ready, gen,
-bundle, set) and takes its end on ``wgen_mac_dl_done``, ``wgen_mac_dl_set``
-and ``wgen_mac_dl_status``, which have the meaning of the uplink load ports.
+mac registers a downlink load and forwards it to wgen on ``mac_wgen_dl_*``
+(valid, ready, gen, bundle, set) in the next cycle, and takes its end on
+``wgen_mac_dl_done``, ``wgen_mac_dl_set`` and ``wgen_mac_dl_status``, which
+have the meaning of the uplink load ports. ``mac_dl_ld_ready`` does not
+depend on ``wgen_mac_dl_ready``. The register is never full when mac takes a
+load, because only one downlink load is in flight at a time.
 ``mac_dl_ready`` is high only for a beat with ``dl_mac_zero`` or for the set
 that the downlink holds with its load finished.
 
@@ -481,7 +533,10 @@ returns zero there.
 
 post merges the children's partials (``lnk_c<n>_det_*``), forwards the sum to
 the parent off the root (``post_up_*``), and at the root drives the UL AXI-S
-output. seq holds the registers, tables, counters and the APB bridge.
+output. seq holds the registers, tables, counters and the APB bridge. Besides
+the ORed unit pulses it takes ``ing_sat_inc`` and ``dl_sat_inc`` for the
+per-antenna SAT and DL_SAT counters and ``lnk_stale_epoch`` for STALE_EPOCH.
+The stale-epoch counter has no unit pulse, so seq counts it itself.
 
 post keeps each local result in a 256-RE alignment buffer until the
 children's partials of the same RE are in. An entry holds the partials, the
@@ -505,8 +560,14 @@ is also treated as late when the alignment buffer holds 248 REs or 28 side
 entries are in use, so neither overflows while the merge keeps pace. An RE
 that still finds either full is dropped with UL_OVF. An incomplete RE leaves
 with zero partials, its own flags and MERGE_TO. The partials are added modulo
-2^24 per component. Off the root the merged RE goes to ``post_up_*`` when the
-parent port is enabled and is discarded otherwise.
+2^24 per component. A child's NO_WEIGHTS, INVALID and GEN_MISM are replaced by
+INVALID when the local RE has none of them and dropped when it has one, so
+that a child that missed a pilot does not add NO_WEIGHTS to the root's
+INVALID. A child frame cut short by the link (section 4.10) ends with last,
+and the unpacker keeps its whole REs and drops the open one. The REs the frame
+no longer brings are incomplete as soon as the next frame's REs reach the
+head, or at the merge timeout. Off the root the merged RE goes to
+``post_up_*`` when the parent port is enabled and is discarded otherwise.
 
 4.9 Interface rules settled in design
 -------------------------------------
@@ -618,8 +679,9 @@ client streams to the three tree ports. gram sends on ``gram_up_*`` and takes
 ``lnk_c<n>_gram_*``, post sends on ``post_up_*`` and takes
 ``lnk_c<n>_det_*``, and dl sends on ``dl_dn_*`` and takes ``lnk_up_dl_*``.
 Its error and counter pulses are ORed into seq with those of the other units,
-and ``lnk_link_up`` drives the link bits of STATUS. seq does not yet read
-``lnk_state`` or ``lnk_stale_epoch``.
+and ``lnk_link_up`` drives the link bits of STATUS. seq takes
+``lnk_stale_epoch`` for the STALE_EPOCH error and counter and does not read
+``lnk_state``.
 
 The two downward streams are forked in ``nkr_top``. The source of the inverse
 stream is inv at the root and the parent's inverse channel (``lnk_up_inv_*``)
@@ -633,12 +695,14 @@ layer frames are forked in the same way. At the root dl's ``dl_dn_*`` goes to
 the link alone, and on every other chip the parent's ``lnk_up_dl_*`` goes to
 dl and to the children.
 
-After a link session flush the link ends a packet being read out without its
-last beat, so the client sees the head of that packet joined to the next
-packet. gram drops the joined frame as too long. post can give the remaining
-REs of the cut frame (at most five) and dl one RE malformed before the next
-last beat realigns them (section 4.7.1). wgen does not check the length of an
-inverse frame in this release.
+A packet that a link session flush cuts, or that a parent abandons at a
+lost child port, reaches the client ending with last on its final delivered
+beat (tree port document, section 12.2), so it is never joined to the next
+packet. gram drops the short frame, post keeps its whole REs, wgen marks
+the bundle invalid (section 4.7) and dl drops the short RE with FRAMING
+(section 4.7.1). A child port whose partner is down skips both downward streams, so a
+lost child never holds the inverse stream of its parent or the parent's own
+weight generation.
 
 5. Weight store and bundle life cycle
 =====================================
@@ -675,26 +739,41 @@ no longer holds it, the RE is output as zeros with its flag.
 The mac array serves uplink detection first, weight generation second and
 downlink precoding last, one beat or one estimate row a cycle. Uplink
 detection uses the whole array at line rate during data bursts at 64
-antennas. Weight generation uses the pilot bursts and the gaps. Downlink
-precoding gets the remaining cycles.
+antennas. Weight generation uses the pilot bursts and the gaps, and it comes
+before precoding because the uplink weight deadline is a requirement and the
+downlink has none. A symbol that waits behind weight generation keeps its
+weights, because its bundles are pinned in the store (section 6.2).
+Downlink precoding gets the remaining cycles.
 
 6.1 Weight sets
 ---------------
 
 Uplink runs and downlink runs share the array's two weight sets. Uplink runs
 alternate between them as section 4.9 states. A downlink run is the REs of one
-bundle in one symbol, and it holds at most one set. It asks for a set only
-while no uplink load waits, and it takes a free set, the one that the current
-uplink run does not hold. When an uplink load needs the set that the downlink
-holds, it takes the set back as soon as the downlink load into it has
-finished, and mac pulses ``mac_dl_lost``. The downlink stops issuing, loads the
-same bundle again when a set is free and continues with the next beat of its
-RE. An uplink load therefore waits at most for one downlink load in progress
-(``NKR_QUADS`` quads and the store's answer), which the 16-RE look-ahead buffer
-covers. A downlink load that finds its bundle still in weight generation (load
-status WAIT) ends at once and frees the set, and dl asks again 15 cycles
-later, so a downlink symbol that waits for its weights never holds a set. A
-downlink run that ends frees its set with ``dl_mac_free``.
+bundle in one symbol. The downlink holds up to two sets, one for the run that
+issues and one for the next run, which is loaded while the first issues. It
+loads one set at a time and asks only while no uplink load waits. Holding no
+set it takes the one that the current uplink run does not hold, and holding
+one it takes the other. dl always loads the oldest run that holds no set, so a
+younger run never keeps a set that an older run waits for.
+
+When an uplink load needs a set that the downlink holds, it takes the set back
+as soon as the downlink load into it has finished, and mac pulses
+``mac_dl_lost`` with the set on ``mac_dl_lost_set``. The run that held it
+stops issuing, loads the same bundle again when a set is free and continues
+with the next beat of its RE. An uplink load therefore waits at most for one
+downlink load in progress (``NKR_QUADS`` quads and the store's answer), which
+the 16-RE look-ahead buffer covers. A downlink load that finds its bundle
+still in weight generation (load status WAIT) ends at once and frees the set,
+and dl asks again 15 cycles later, so a run that waits for its weights never
+holds a set. A downlink run that ends frees its set with ``dl_mac_free`` and
+``dl_mac_free_set``.
+
+An uplink run keeps its set until the first RE of the next uplink run leaves
+the array, so the last run of a burst would hold one set for good. While dl
+asks for a load, mac frees that set once eight cycles have passed with no
+uplink RE in the buffer or at the input, and it closes the run. The next uplink RE opens a new run
+and loads its bundle again, even when the bundle is the same.
 
 6.2 Binding and pins
 --------------------
@@ -717,28 +796,59 @@ NO_WEIGHTS.
 6.3 Flow control and throughput
 -------------------------------
 
-A downlink RE waits in a queue of four REs for its run's weights. When the
-queue is full, ``dl_in_tready`` (or ``dl_up_dl_ready``) is low, so a symbol
-that cannot get the array is held at the input. Beats are issued only with a
-place reserved in the 16-beat output FIFO, so backpressure on the DL output
-stops the issue and no RE is dropped or reordered.
+A downlink RE waits in a queue of 16 REs, which is deep enough for the first
+RE of the next run to be in it a full weight load before the current run has
+issued its last beat. When the queue is full, ``dl_in_tready`` (or
+``dl_up_dl_ready``) is low, so a symbol that cannot get the array is held at
+the input. The interface datasheet (section 4.6) gives the number of REs
+that dl can hold in all. An RE that needs weights opens a new run when
+its bundle or symbol differs from that of the open run, and REs without
+weights (flagged at intake) join no run. Up to four runs and four symbols are
+tracked at a time. An RE leaves the queue for normalization only
+once its run holds a loaded set, because beta comes with the load. Beats are
+issued only with a place reserved in the 16-beat output FIFO, so
+backpressure on the DL output stops the issue and no RE is dropped or
+reordered.
 
-The downlink throughput is set by the issue rate and by one load per bundle
-run, because a run waits for its load. With the array free, the dl unit test
-measured 5.2 and 5.0 cycles an RE at 64 antennas (P = 2, seeds 1 and 2)
-against a line rate of 4, and 1.7 and 2.1 cycles at 16 antennas (P = 1). While uplink data bursts run at line rate at 64
-antennas the array has no free cycle, so the downlink throughput is zero and
-its input is held. At 16 and 32 antennas the downlink gets the cycles that
-detection leaves, less one reload each time an uplink run takes its set back.
-This share was not measured.
+With the array free, each run is loaded while the run before it issues, so
+the downlink issues one beat a cycle (one RE every ``NKR_BEATS`` cycles) as
+long as a run lasts at least ``NKR_QUADS + 16`` cycles: the load, the
+normalization stages and the hand-over of the set. A run of 12 or more REs
+meets this at 32 antennas and above. At 16 antennas a 1-PRB run lasts 12
+cycles, so 1-PRB bundles there are bounded by ``(NKR_QUADS + 16) / 12``
+cycles an RE instead. The array counts as free once no uplink RE waits,
+because an idle uplink run gives up its set (section 6.1).
+
+The dl unit test (``make test-dl``) precodes 200 REs on consecutive
+subcarriers from the first subcarrier of a bundle, right after uplink
+traffic, with the array and the DL output free. It measured the following
+throughput, in cycles an RE at the output.
+
+=========  ====  ==========  ==================  ==================
+build      P     line rate   seed 1              seed 2
+=========  ====  ==========  ==================  ==================
+64x16      1     4           4.00                4.00
+64x16      4     4           4.00                4.00
+16x4       1     1           1.28                1.28
+16x4       4     1           1.00                1.00
+=========  ====  ==========  ==================  ==================
+
+While uplink data bursts run at line rate at 64 antennas the array has no
+free cycle, so the downlink throughput is zero and its input is held. At 16
+and 32 antennas the downlink gets the cycles that detection leaves, less one
+reload each time an uplink run takes a set back. The verification document
+(section 5.5) lists the throughput measured at the top level with uplink
+traffic.
 
 6.4 Reset
 ---------
 
 A core reset clears dl with the rest of the core, including the newest
-generation and the calibration table (1.0 on every antenna). During the reset
-and until its synchronizer releases, ``dl_in_tready`` is low. A DL beat offered
-in the first cycle after the release is accepted in the cycle after that.
+generation and the calibration table (1.0 on every antenna). The DL input
+stays closed until software sets the DL enable bit of ROLE again, as the
+interface datasheet states (section 7). dl itself opens its input in the
+second cycle after the release, so the enable alone decides when the first
+beat is taken.
 
 7. Budgets
 ==========
@@ -800,3 +910,27 @@ One complex MAC costs about 9,500 cells, so the Gram unit and the array
 together hold about 3.5 million cells and the full-size design is far above
 the size that routes in an hour. Place and route is therefore done on reduced
 sizes or unit by unit.
+
+8.1 Weight-store grant loop
+---------------------------
+
+The weight-store grants are combinational from the requests. Each requester
+(the wgen loaders and writer, and gram) drives its request through logic after
+its last register and takes the grant through logic into its own registers,
+so one cycle holds three segments in two units. ``syn/nkr.sdc`` gives this
+loop its own budgets instead of the half period that other shared ports get.
+The budgets below hold for the ports ``wgen_rd_req``, ``wgen_wr_req``,
+``gram_rd_req``, ``ld0_rd_req``, ``ld1_rd_req`` and the five matching
+``wst_*_gnt`` outputs. A unit that changes one of these segments must keep it
+within its budget.
+
+==================================  =========  ===========
+segment                             budget ps  measured ps
+==================================  =========  ===========
+requester clock to request          450        310
+request to grant in wst             500        282
+grant to requester register         1,085      816
+==================================  =========  ===========
+
+The measured figures are the worst of the unit netlists at the slow corner.
+The largest capture segment is ``wst_wgen_wr_gnt`` into the wgen write FIFO.

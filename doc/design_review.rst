@@ -34,8 +34,11 @@ The findings and their resolutions are listed below.
      - high
      - The root computes beta from n_l = (D G D)_ll and sends it with the
        inverse.
-     - DL bit-identity test, two chips against one 128-antenna chip, and DL
-       leakage test on 2 and 4 chips (not yet written).
+     - make test-tree_dl (every downlink beat of two 64-antenna chips and of
+       one 128-antenna chip equal to the same model, and of four 16-antenna
+       chips); make test-tree_dl_leakage (leakage of the whole array on two
+       and four 16-antenna chips, -62.0 and -61.4 dB); tree_dl_leakage_full
+       on four 64-antenna chips is written but not yet run.
    * - R-02
      - One array cannot run uplink detection and downlink precoding in the
        same symbol period. After a UL-to-DL switch the first DL symbol gets
@@ -44,8 +47,9 @@ The findings and their resolutions are listed below.
      - None in RTL, because one array serves both directions and no DL
        deadline is set. The sharing rule and the DL share during UL bursts
        are specified.
-     - DL overlap test measuring completeness, order and DL throughput (not
-       yet written).
+     - make test-dl_overlap (a downlink symbol across an uplink data burst
+       and the next pilot burst, every beat exact, no input stall, weights
+       ready within 612 cycles, DL throughput in each phase).
    * - R-03
      - With K not a multiple of L the residual kept the energy of unused
        cover codes, so K = 13, L = 4, P = 2 counted 8 instead of 11 degrees
@@ -71,7 +75,8 @@ The findings and their resolutions are listed below.
        synthesis run before stage counts were frozen.
      - make synth-probe (figures in the architecture document); make synth
        unit by unit (figures in the README; gram and mac not yet run at
-       full size, che failing before its pipelining changes).
+       full size, che failing by 284 ps before its last arithmetic changes,
+       inv not finished).
    * - R-06
      - Two fixed fraction bits in the estimate fail the accuracy target at
        -42 dBFS (about -38 dB output error at a 30 dB condition number).
@@ -93,8 +98,13 @@ The findings and their resolutions are listed below.
      - A Gram merge buffer of four bundles in every chip.
      - gram unit test with late children; make test-tree_quad (four
        16-antenna chips at one RE every four cycles, every bundle valid,
-       weights within 2 us); the full-size four-chip run is not yet
-       measured.
+       weights within 2 us); make accept runs tree_quad_full (four 64-antenna
+       chips over 273 PRBs): no Gram is lost, but the weights were ready up
+       to 1,112 cycles after the last pilot RE on the deepest leaf against
+       983, so that run fails (known issue). Gram frames are now streamed
+       through the merge, and the gram unit test covers a child frame cut
+       while it is streamed (scenarios B9 and B11); tree_quad_full has not
+       been run since.
    * - R-09
      - A new pilot overwrote weights that a DL symbol still needed, so its
        remaining REs were zeroed depending on timing.
@@ -103,8 +113,9 @@ The findings and their resolutions are listed below.
        to load, and slots come from a free set with a per-generation map
        (R-18). Any RE that still finds another generation is zeroed and
        flagged.
-     - make model (wst and wst_nolead runs); wst unit test of pins; DL tests
-       (not yet written).
+     - make model (wst and wst_nolead runs); wst unit test of pins; make
+       test-dl_bundle_change (a pilot with another bundle size while a bound
+       symbol is still read, no RE zeroed).
    * - R-10
      - A pilot dropped at a leaf of a depth-two tree deadlocked the middle
        chip or mixed generations.
@@ -113,10 +124,10 @@ The findings and their resolutions are listed below.
        inverse frames, incomplete flag, invalid inverse for an incomplete
        bundle, stale frames dropped.
      - gram unit test with a child beyond the timeout and a stale frame;
-       make test-tree_drop (a child of a two-chip tree misses a pilot; the
-       slot's REs are zeroed and flagged and the next slot is correct, but
-       the run is a known failure because NO_WEIGHTS is set with INVALID);
-       the 4-chip case at the deepest leaf is not yet written.
+       make test-tree_drop (the deepest leaf of a two-chip and of a
+       four-chip tree misses a pilot; its parent raises CHILD_TO, every
+       chip but the leaf counts the slot's bundles bad, the slot's REs leave
+       the root as zeros with INVALID, and the next slot is exact).
    * - R-11
      - With two identical users in MMSE mode one exponent per bundle left
        the healthy layers about 2 significant bits.
@@ -133,7 +144,12 @@ The findings and their resolutions are listed below.
        tagged with the epoch (see R-15).
      - make model (link run with resets of either end); make test-link
        (reset of either end in mid-traffic and during INIT, cases L1 to
-       L4); 2- and 4-chip core reset tests (not yet written).
+       L4); make test-tree_child_reset (core reset of the only child of two
+       chips, and of the middle chip or the deepest leaf of four, halfway
+       through a data burst; the parent raises LINK_DOWN, the links come up
+       in a new epoch within about 1,300 cycles of the ROLE write, the
+       slot's later REs leave as zeros with MERGE_TO and the next two slots
+       are exact).
    * - R-13
      - The four-chip budget had 83 cycles of slack with inv at 100 % load,
        so one replay made every later bundle late.
@@ -142,7 +158,11 @@ The findings and their resolutions are listed below.
        error-free links and the CRC test reports the worst weight latency.
      - inv unit throughput test; make test-link (replay cost at line
        rate); make test-tree_crc (two and four chips with bit errors on every
-       line, outputs bit-exact, worst weight-ready time reported).
+       line, outputs bit-exact, worst weight-ready time reported); make
+       test-tree_crc_slot (the deepest leaf's detector frames fail their CRC
+       for about 9,000 cycles across a slot boundary at full carrier,
+       outputs bit-exact, worst weight-ready time and RE latency under
+       replay reported).
    * - R-14
      - A line-rate DL symbol that outranked weight generation starved it
        through a pilot burst, so UL weights were late and the input FIFO
@@ -150,7 +170,8 @@ The findings and their resolutions are listed below.
      - high
      - Weight generation ranks above DL precoding. The DL input is held
        when the array has no cycles for it. Pins keep DL weights safe.
-     - mac arbitration unit test; DL overlap test (not yet written).
+     - mac arbitration unit test; make test-dl_overlap (weights of the pilot
+       ready within 612 cycles while a downlink symbol runs, no input stall).
    * - R-15
      - A core reset cleared the epoch register to its reset value, so the
        partner took the new INIT for a repeat, never flushed, and the link
@@ -184,8 +205,9 @@ The findings and their resolutions are listed below.
      - high
      - Slots come from a free set with a bundle-to-slot map per generation,
        and a bound DL symbol pins its remaining bundles.
-     - make model (wst run); wst unit test of pins; DL reconfiguration test
-       (not yet written).
+     - make model (wst run); wst unit test of pins; make
+       test-dl_bundle_change and make test-dl_layer_change (bundle size and
+       layer count changed while a bound symbol is read).
    * - R-19
      - Shadow registers committed at every slot change, so a tree could run
        one slot with mixed configurations without a flag.

@@ -227,8 +227,15 @@ bit of ROLE is clear and on a chip that is not the root.
 Every accepted RE yields exactly ``NKR_BEATS`` output beats, in input order,
 on every chip. Antenna 16b + i is lane i of beat b, ``tdata[32i+31:32i]`` as
 {Q, I}, and TLAST marks beat ``NKR_BEATS - 1``. The output waits while
-``dl_out_tready`` is low and holds its beat, and nothing is dropped. The output
-TUSER is laid out as follows.
+``dl_out_tready`` is low and holds its beat, and nothing is dropped.
+
+The downlink holds at most ``22 + 16 / NKR_BEATS`` REs that have been accepted
+and not yet output in full (38 at 16 antennas, 26 at 64). These are a queue of
+16 REs in front of the weight loads, six pipeline registers and 16 output
+beats. Up to that many REs are therefore accepted before the first output beat
+of a symbol, for example while the weights of its first bundle are loaded.
+
+The output TUSER is laid out as follows.
 
 =======  ==========  ================================================
 bits     field       meaning
@@ -251,14 +258,23 @@ bit  name         meaning
                   timed out
 2    GEN_MISM     the bound generation is not in the weight store,
                   or no longer holds the bundle
-3    SAT          a sample of this beat was clamped (beat only)
+3    SAT          a sample of this beat or a layer symbol of its RE
+                  was clamped (architecture document, section 3.8)
 4    FRAMING      the subcarrier lies outside the active PRB range of
                   the bound generation
 ===  ===========  ==================================================
 
-The errors NO_WEIGHTS, GEN_MISM, FRAMING and DL_SAT of the ERR register and
-the counters DL_RE_IN, DL_RE_OUT and DL_SAT (beats with a clamped sample)
-report the downlink.
+A chip that is not the root takes the REs from the downlink layer frames of
+its parent port. A frame is three beats (architecture document, section
+4.7.1). A frame that ends with fewer or more beats, as a frame cut by a link
+session flush can, is dropped whole and sets FRAMING in ERR. It is not counted
+in DL_RE_IN and yields no output.
+
+The errors NO_WEIGHTS, GEN_MISM, FRAMING and DL_SAT of the ERR register, the
+counters DL_RE_IN, DL_RE_OUT and DL_SAT and the per-antenna DL_SAT a registers
+report the downlink. The FRAMING counter counts uplink REs alone, so a
+downlink RE with FRAMING and a dropped layer frame are seen in ERR, and the RE
+also in its flags.
 
 5. Tree port
 ============
@@ -279,11 +295,25 @@ Every chip waits for each enabled child's Gram frame of a bundle for up to
 CFG_CTO cycles from the first arrival of that bundle, local or child, and then
 sends the bundle on with INCOMPLETE and raises CHILD_TO. The root answers a
 bundle with INVALID or INCOMPLETE by an inverse tag beat that carries INVALID
-and no body beats, so the bundle is invalid on every chip and its data REs
-leave as zeros with INVALID. post waits for each enabled child's partial of an
-RE for up to CFG_MTO cycles from the RE's arrival from mac, and an RE that is
-not complete by then leaves as zeros with MERGE_TO. A child frame or partial
-older than the one awaited is dropped with STALE.
+and no body beats, so the bundle is invalid on every chip that holds it and
+its data REs leave the root as zeros with INVALID. post waits for each enabled
+child's partial of an RE for up to CFG_MTO cycles from the RE's arrival from
+mac, and an RE that is not complete by then leaves as zeros with MERGE_TO. A
+child frame or partial older than the one awaited is dropped with STALE.
+
+A chip that misses a pilot symbol holds no generation for that slot. Its own
+data REs of the slot carry NO_WEIGHTS, it raises NO_WEIGHTS, and it counts no
+bundle of the slot in BUNDLE_OK or BUNDLE_BAD. post takes the NO_WEIGHTS,
+INVALID or GEN_MISM of a child's partial as INVALID when the local RE carries
+none of the three, and drops them when it carries one. When a child misses
+the pilot, the REs of the slot therefore leave the root with INVALID alone,
+and the root counts the bundles in BUNDLE_BAD.
+
+Every chip checks the length of each inverse frame it takes. A tag beat with
+INVALID ends its frame, and any other tag beat is followed by exactly
+``NKR_IB_BEATS`` body beats. A frame that ends early or runs long leaves its
+bundle invalid with the estimates in place, and the beats past the expected
+end are skipped up to the next last beat.
 
 5.2 Roles
 ---------
@@ -314,10 +344,18 @@ chips  chip    ROLE    ports used
 A port takes its enable one cycle after the ROLE write. A port whose bit is
 clear is held as after a core reset, and setting the bit again starts a new
 link session, so ROLE is written once before traffic starts. The inverse and
-downlink layer streams go to every enabled child in the same cycle, so an
-enabled child port whose link is down holds both streams, and with them the
-chip's own weight generation, once its 32-beat transmit queue is full.
-Software clears the enable bit of a child that is lost.
+downlink layer streams go to every enabled child in the same cycle, so a slow
+child holds both streams, and with them the chip's own weight generation.
+
+A child port whose partner is down does not hold them. The port counts as down
+while it is not in UP or its partner has gone silent (tree port document,
+section 12.2). A packet of either stream that starts while the port is down is
+dropped for that port, and a packet already under way is cut there as soon as
+the port cannot take its next beat. Each dropped or cut packet raises
+LINK_DOWN. The streams therefore wait at most until the port is found down.
+The lost child misses the inverse and layer frames sent in the meantime, and
+the bundles of the missed inverse frames time out there. Software clears the
+enable bit of a child that is lost.
 
 5.3 Antennas
 ------------
@@ -394,12 +432,14 @@ address        name             type  content
 0x0054         PWR_LO           RO    power sum [31:0]
 0x0058         PWR_HI           RO    power sum [47:32]
 0x005C         PWR_COUNT        RO    samples in the sum
-0x0080+4n      CNT n            RC    event counter n, section 6.5
+0x0080+4n      CNT n            RC    event counter n < 17, section 6.5
 0x0110-0x0138  ACTIVE           RO    active copy of 0x0010 to 0x0038
 0x0400+4s      SCHED s          RW    slot s < 20, symbol y class at
                                       [2y+1:2y]
 0x0800+4a      SAT a            RC    antenna a < NKR_ANTENNAS saturation
                                       count, 16 bits
+0x0C00+4a      DL_SAT a         RC    antenna a < NKR_ANTENNAS downlink
+                                      saturation count, 16 bits
 0x4000+4k      PILOT k          RW    k < 4096, {Q[31:16], I[15:0]} Q1.14
 0x8000+4a      CAL a            RW    a < NKR_ANTENNAS, {Q[31:16], I[15:0]}
                                       Q1.14, resets to 1.0 (0x00004000)
@@ -505,12 +545,14 @@ bit  name          set when
 15   LINK_DOWN     a tree port lost its partner
 16   UL_OVF        an uplink output RE was dropped
 17   FIFO_OVF      an input RE was dropped
-18   DL_SAT        a downlink output saturated
+18   DL_SAT        a downlink beat carried SAT
 19   NO_WEIGHTS    a data RE had no generation
 20   COMMIT        an armed commit was taken (event)
 21   CFG_MISM      a child's configuration id differed
 22   CFG_LATE      a COMMIT write named the slot in progress
 23   PILOT_UNSET   a pilot RE found its pilot table entry unwritten
+24   STALE_EPOCH   a tree port dropped a frame of another link
+                   session
 ===  ============  ==============================================
 
 6.5 Counters
@@ -535,10 +577,22 @@ n    name          counts
 10   REPLAY        tree port replays
 11   DL_RE_IN      downlink REs accepted
 12   DL_RE_OUT     downlink REs output
-13   FRAMING       REs with framing errors
+13   FRAMING       uplink REs with framing errors
 14   FIFO_OVF      dropped input REs
-15   DL_SAT        saturated downlink samples
+15   DL_SAT        downlink beats with SAT
+16   STALE_EPOCH   frames of another link session dropped, once a
+                   cycle for the three tree ports together
 ===  ============  ==============================================
+
+UL_RE_OUT and UL_RE_FLAG count the REs that leave post. On the root these are
+the REs output on ``ul_out``. On any other chip they are the REs whose merged
+partials are passed to the tree port towards the parent, and they stay at zero
+while the parent enable bit of ROLE is clear.
+
+SAT a and DL_SAT a count the REs in which antenna a saturated, at the uplink
+input (section 4.2 and the architecture document, section 3.1) and at the
+downlink output (section 4.6). Each counts an antenna once an RE and stops at
+65,535. A clamped layer symbol sets SAT without counting in DL_SAT a.
 
 6.6 APB transfer time
 ---------------------

@@ -18,33 +18,17 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-downlink tests at the top level             nkr_dl is built, unit-tested and wired in
-                                            ``nkr_top``, and a four-chip run gives one
-                                            DL beat per 16 antennas for every layer
-                                            RE, but no top-level test compares DL
-                                            outputs with a model, so the use case 2
-                                            leakage figure is not measured
-DL bit identity, DL leakage on 2 and 4      not written, for the same reason
-chips, DL overlap with UL bursts, layer
-count change during a DL slot
-four-chip full-size acceptance run          ``tree_quad_full`` stops at its start,
-(``tree_quad_full``)                        because the model holds at most 128
-                                            antennas
-core reset of one non-root chip in          not written
-mid-traffic (tree)
-coverage and formal in CI                   not added; ``make formal`` runs outside CI
-                                            (about 40 minutes for the link and the
-                                            weight store)
-make pnr                                    not written
-make synth on the full design               run unit by unit; mac not synthesized,
-                                            gram only at reduced layer counts, and
-                                            che, wst and inv as listed in section 3
-per-antenna DL saturation counters          nkr_dl produces them, seq has no registers
-                                            for them; only the per-beat flag and the
-                                            DL_SAT counter are visible
-stale-epoch error bit                       the link reports frames of another
-                                            session, seq has no error bit or counter
-                                            for them
+use case 2 leakage on four full-size chips  ``tree_dl_leakage_full`` (accept suite)
+                                            is written but has not been run, because
+                                            its build (a64_l16_c4) did not finish in
+                                            the time available; leakage is measured
+                                            on one 64-antenna chip and on two and
+                                            four 16-antenna chips (README)
+make synth on the full design               run unit by unit; mac and gram only at
+                                            reduced layer counts, link and dl not
+                                            synthesized, and che and inv as listed
+                                            in section 3
+make pnr                                    laid out for seq only
 ==========================================  ==========================================
 
 3. Failing tests and unmet targets
@@ -55,49 +39,66 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-tree_drop (a16_l4_c2, seeds 1 and 2)      after a child misses a pilot symbol, the
-                                          slot's REs leave the root zeroed with
-                                          NO_WEIGHTS as well as INVALID, while the
-                                          interface datasheet (section 5.1) names
-                                          INVALID alone, and the child counts no bad
-                                          bundle
-tree_quad_full (accept suite)             the model holds at most 128 antennas, so
-                                          the four-chip run of 64-antenna chips
-                                          stops at its start
-use case 1 figures on four chips          measured on 16-antenna chips only
-                                          (tree_quad); the full-size four-chip run
-                                          is the one above
-use case 2 leakage below -40 dB           not measured (no downlink model)
-timing of che at 2,035 ps                 the first synthesis (``make synth-che``)
-                                          failed by up to 412 ps at 4,774 end points
-                                          (multi-operand adds, 26 x 26 squares, the
-                                          estimate multiply); the adds and the pilot
-                                          read are now split over more stages, but
-                                          che has not been synthesized again; a
-                                          second run at 16 antennas did not finish
-timing of the weight-store grant ports    the grants are combinational from the
-                                          requests, so under the half-period port
-                                          budget of ``syn/nkr.sdc`` they fail by up
-                                          to 343 ps; the whole request-to-grant loop
-                                          through wgen and wst measures 812 ps
-timing of inv                             two synthesis runs did not finish (one
-                                          stopped after 29 minutes, one still in
-                                          Yosys' optimization after an hour)
-timing of mac                             not synthesized; at 4 layers the run went
-                                          past 12 GB of memory
-timing of gram at 16 layers               not run; 8 layers meets 2,035 ps with
-                                          634 ps to spare
+tree_quad_full (accept suite), weights    weights of four 64-antenna chips at full
+within 2 us on four full-size chips       carrier were ready up to 1,112 cycles
+                                          after the last pilot RE on the deepest
+                                          leaf against 983 (``make
+                                          test-tree_quad_full``), so that leaf
+                                          times bundles out under CFG_BTO 983;
+                                          inverse and Gram frames are 55 and 56
+                                          beats against the 23 and 51 of the
+                                          architecture budget (section 7), and
+                                          every hop stores a frame before
+                                          forwarding it; Gram frames are now
+                                          streamed through the merge (about 56
+                                          cycles a merge), but the run has not
+                                          been repeated since, and an estimate puts
+                                          the deepest leaf near 990 cycles;
+                                          shorter inverse frames (the upper
+                                          triangle of mu) and forwarding the
+                                          inverse without waiting for the local
+                                          weight generation would close the rest
+dl_leakage_full (accept suite)            -45.3 dB on the RTL before the second
+                                          downlink weight set and the clamp rule;
+                                          not run since
+timing of che at 2,035 ps                 ``make synth-che`` failed by up to 284 ps
+                                          at 3,925 end points before the estimate,
+                                          residual and accumulator stages were
+                                          split into smaller multiplies and single
+                                          carry chains, and it has not been run
+                                          since; the failing stages hold one
+                                          multiply or one add, and the cause is not
+                                          found (the flow maps carry chains with
+                                          Kogge-Stone adders)
+timing of inv                             ``make synth-inv`` gets through Yosys once
+                                          each elimination step is kept as its own
+                                          module (65 minutes to ABC), but ABC had
+                                          mapped 15 of the 17 modules when the run
+                                          ended, so no figure is given
+timing of mac at 16 layers                not run (past 12 GB at 4 layers); at 2
+                                          layers the registers met 2,035 ps with
+                                          100 ps to spare and two handshake ports
+                                          that passed through one gate failed the
+                                          half-period port budget by 39 ps; the
+                                          downlink load request is now registered,
+                                          which removes that path, and mac has not
+                                          been synthesized since
+timing of gram at 16 layers               not run; 8 layers met 2,035 ps with
+                                          634 ps to spare, before Gram frames were
+                                          streamed through the merge
 timing of link and dl                     not synthesized
-DL throughput                             5.0 to 5.2 cycles an RE at 64 antennas
-                                          with the array free (dl unit test), above
-                                          the 4-cycle line rate; the DL share during
-                                          uplink bursts is stated, not measured
-CI time                                   ``.ci/run`` took about 18 minutes on 8
-                                          cores with other jobs beside it (lint
-                                          33 s, test 835 s, elab 40 s, mutants
-                                          134 s), above the ten-minute aim; the
-                                          builds of eight top-level
-                                          configurations take most of it
+coverage floors                           measured on the previous release only,
+                                          where dl (line and branch), common (line
+                                          and branch), seq and mac (branch) and the
+                                          cover points of ing, che, seq, wst, gram,
+                                          post and link were below the floors; each
+                                          is listed in ``dv/tests/known_failures.txt``
+                                          and reported as XFAIL by ``make coverage``
+CI time                                   above the ten-minute aim; ``.ci/run``
+                                          builds ten top-level configurations
+                                          (eight for the tests, two for coverage)
+                                          and runs 150 tests, 30 mutants, 28
+                                          coverage runs and two proofs
 ========================================  ==========================================
 
 4. Weaknesses
@@ -106,27 +107,12 @@ CI time                                   ``.ci/run`` took about 18 minutes on 8
 These weaknesses were found by the tests, by reasoning or by the models, and
 are not fixed in this release.
 
-* A detector frame that a link session flush cuts short, followed by the next
-  frame, is taken by post as one frame. The REs of the cut frame still due are
-  filled from the next frame's tag and body beats and leave unflagged under
-  the cut frame's tags, and the next frame's own REs time out with MERGE_TO.
-  Closing this needs the link to end a cut packet with its last flag, so that
-  post applies its short-frame rule and the missing REs time out.
-* wgen does not check the length of an inverse frame. Off the root, after a
-  link session flush, the cut head of one frame joins the next frame, and the
-  first bundle's slot can become valid with wrong weights and no flag.
-  Counting the body beats and marking the context invalid on an overrun or a
-  short frame would close it.
-* A downlink layer frame cut by a session flush can give one malformed DL RE
-  (architecture document, section 4.7.1).
-* An enabled child port whose link is down stops the parent's inverse stream,
-  and with it the parent's own weight generation, once its 32-beat transmit
-  queue is full (interface datasheet, section 5.2).
-* After a child drops a pilot symbol, the REs of that slot leave the root with
-  NO_WEIGHTS as well as INVALID, while the interface datasheet (section 5.1)
-  names INVALID alone, and the child counts no bad bundle (``tree_drop``).
-* Off the root, UL_RE_OUT counts the REs whose partials go up, although only
-  the root drives ``ul_out``. The datasheet does not say which is meant.
+* A child's Gram frame that is cut while gram streams it upward makes the
+  frame being sent end short, so the parent drops it as a bad frame and its
+  timer then closes the bundle INCOMPLETE (inv marks it invalid at the root).
+  Before streaming, the middle chip sent such a bundle INCOMPLETE at once. The
+  gram unit test covers both cases (scenarios B9 and B11), no top-level test
+  does.
 * At 128 antennas the corners scenario (136 one-PRB bundles at K = 12) ends
   with bundles 101 to 135 invalid under the default bundle timeout, because
   gram and wgen take twice as long a bundle. Software must raise CFG_BTO for
@@ -138,14 +124,21 @@ are not fixed in this release.
   bundles.
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
-* The bound checkers of ``dv/checkers`` run in the unit tests only. The
-  top-level testbench does not bind them, so their assertions are not active
-  in the top-level runs.
 * The design's D (Hermitian, G D bound) is checked in the model on every
   bundle. The ports do not expose it, so the top-level tests check it only
   through the bit-exact outputs.
-* The case of a COMMIT write whose APB transfer overlaps the first beat of its
-  target slot (either outcome is legal) is not tested.
+* STALE_EPOCH (ERR bit 24, counter 16) stays zero on one chip, and no
+  top-level test raises it.
+* The inv, wgen, mac and dl checkers hold no cover points, and the corner
+  cases of the requirements (odd final bundle, layer change during a downlink
+  slot, replay across a slot boundary, all-zero antenna, pilot at the end of a
+  slot) are reached by tests but have no cover property.
+* Mutant M31 (dl) is killed only at the end of its unit test run, after the
+  failed drain is logged, so on a loaded machine it comes close to the
+  mutant time limit of 600 s.
+* The four-chip tree runs of ``tree_drop`` and ``tree_child_reset`` took
+  close to or above the 900 s run limit on a machine loaded about 3.5 times
+  over its cores; unloaded they take 90 to 315 s of CPU time.
 * che's 16-antenna tests do not cover saturation, NO_SLOT or table access
   during traffic, and its path that drops a bundle for lack of a free context
   is never exercised.

@@ -194,10 +194,11 @@ sequence number, the acknowledged base and the expected sequence number to 0,
 clears both credit counters of both channels and sets the credit limits seen
 to ``NKR_LINK_CREDITS`` (16). Frames that the clients have not yet handed to
 the link are kept and sent in the new session. Beats already read from a
-receive buffer stay queued for the client. After a flush the receiver drops
-beats until the first beat that starts a client packet (a payload beat 0
-with start set, or the beat after one with its last bit set), because the
-rest of a packet begun in the old session is lost.
+receive buffer stay queued for the client, and a packet that the flush cuts
+ends with last on its final delivered beat (section 12.2). After a flush the
+receiver drops beats until the first beat that starts a client packet (a
+payload beat 0 with start set, or the beat after one with its last bit set),
+because the rest of a packet begun in the old session is lost.
 
 4.5 Frames across a reset
 -------------------------
@@ -639,14 +640,39 @@ Stream                 Direction  Port  VC   Ready
 =====================  =========  ====  ===  ======================================
 
 A downward stream goes to every active child port. Its ready is high only
-when every active child port can take the beat, so a beat is never sent to
-one child and not to the other. It stays low while no child port is active.
+when every active child port can take the beat or skips it, so a beat is
+never held back for one child while the other takes it. It stays low while no
+child port is active.
+
+A child port whose partner is down skips the downward streams. The port is
+down while it is not in UP, and after 512 cycles (eight times
+``NKR_LINK_STATUS_CYC``) without a good unit from its partner. The choice is
+made for each packet at its first beat, so a packet that starts while the
+port is down is dropped whole for that port. A packet already under way goes
+on into the port while the port takes its beats, and is cut there at the
+first beat that the port cannot take. The port's staging queue then abandons
+the packet. It closes the open frame by its idle timer before it takes the
+next packet, so the next packet starts a frame with the start flag set. Every
+dropped or cut packet raises LINK_DOWN at its last beat.
+
+A receive buffer holds back the newest beat of an unfinished packet until the
+next beat of that packet has been read from the buffer, because that beat may
+have to carry the packet's end. It sets last on the held beat, or on the beat
+on its way from the RAM, when a flush empties the buffer and when a payload
+beat 0 with start set arrives while a packet is open, which is how an
+abandoned packet shows. The last beat of a packet is never held. A client
+must therefore finish a packet that it has begun, or the newest beat it sent
+waits at the receiver. The clients of this design send every packet they
+begin to its end.
 
 A channel closes its open frame when it holds 15 beats or when no beat has
 arrived for ``NKR_LINK_FLUSH_CYC`` (8) cycles. A client that sends packets of
 16 beats at 16 beats in 20 cycles (detector frames of five REs) therefore
 gets frames of 15 payload beats, and a packet tail waits at most 8 cycles
-after the stream goes idle.
+after the stream goes idle. The Gram and inverse channel (VC0) also closes
+the frame at the last beat of every packet, because the tails of those
+packets are on the weight deadline and the channel carries only about one
+packet a bundle period.
 
 Ready stays low during a core reset and in the first cycle after it. A beat
 offered in that cycle is taken in the next one. Output valid stays low during
@@ -688,7 +714,8 @@ Port                   Dir   Width    Meaning
 ``lnk_err`` sets LINK_CRC for a unit that failed its CRC or its format check
 and for a link error (sections 5 and 6), REPLAY for every go-back from a NACK
 or the replay timer, and LINK_DOWN for each entry into link down
-(section 8). ``lnk_cnt`` counts the same CRC and replay events in the CRC and
+(section 8) and for each downward packet dropped or cut at a child port
+(section 12.2). ``lnk_cnt`` counts the same CRC and replay events in the CRC and
 REPLAY counters, once a cycle for all three ports together.
 
 12.4 CRC pipeline
@@ -758,14 +785,19 @@ beats a cycle, both children at once
 credit stalls at that rate                          0
 line use at that rate (headers included)            85.3 %
 worst beat latency at that rate, client to client   98 cycles
-one beat on an idle link, client to client          72 cycles
+one beat on an idle link, client to client, VC0     66 cycles
+and VC1                                             and 72 cycles
 worst beat latency after one corrupted frame        233 cycles
 detector credits in use at most, of 16              8
 frames outstanding at most, of 16                   8
-link up after a core reset, seeds 1 to 3            1156 to 1277
-worst delivery after send or last error, random     482 cycles
+link up after a core reset, seeds 1 to 3            1165 to 1270
+worst delivery after send or last error, random     690 cycles
 traffic with backpressure, CRC errors and lost
 control beats, seeds 1 to 3
+packets cut by a flush at slow sinks and ended      1 to 2
+with last, seeds 1 to 3
+longest stall of a downward stream while child 1    342 to 362
+is held in reset for 8,000 cycles, seeds 1 to 3     cycles
 ==================================================  ==============
 
 A replay therefore costs about 135 cycles at line rate. The line use is above
@@ -793,7 +825,16 @@ Each checks that both ends of an affected link flush once and that a child
 reset leaves the other child's link alone, that beats are lost only when
 they were sent before both ends were up again or belong to a packet begun
 before then, and that a client beat offered in the first cycle after the
-reset is taken. The whole run is repeated with the RAM wrapper mapped to the
+reset is taken. Every sink checks that no packet runs into the next without
+last and that no packet resumes without its start. The one-beat packets on an
+idle link must reach the Gram and inverse sinks at least six cycles sooner
+than the detector and layer sinks of the same line, because VC0 closes its
+frame at the last beat. Two more scenarios reset
+child 0 while the parent's clients read slowly, so that the flush cuts the
+packets being read out (at least one must be cut), and hold child 1 in reset
+for 8,000 cycles under downward traffic at 0.9 beats a cycle, where the
+downward streams must never wait more than 1,024 cycles and child 0 must lose
+no beat. The whole run is repeated with the RAM wrapper mapped to the
 register-file macros.
 
 The bound checker (``dv/checkers/nkr_link_chk.sv``) asserts on every port

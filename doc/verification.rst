@@ -51,9 +51,12 @@ nkr_env                  configuration, commits, schedule and pilot loading,
 Every test runs from random initial state (``+verilator+rand+reset+2`` and
 ``--x-initial unique``) with assertions on. At power-up the clocks run for four
 cycles with both resets high before the resets are asserted. The bound
-checkers of ``dv/checkers`` run in the unit tests only, because several of
-their assertions also hold in reset and fire on the random state of the
-power-up cycles before the first reset. With random
+checkers of ``dv/checkers`` are bound in every unit test and in every
+top-level build. A checker keeps its assertions off until it has seen the
+first reset of its clock domain, because the design state before that reset
+is random. The flag that records the reset belongs to the checker and has its
+own initial value, so it does not depend on the initial-state randomization.
+With random
 initial values a reset net that starts low has no falling edge, so its
 asynchronously reset flops would clear only at the first clock edge; the
 sequence gives every reset in the design an edge, and the outputs are checked
@@ -94,7 +97,14 @@ Behaviour that depends on cycle timing is not predicted by the model. It is
 checked by scoreboard rules instead: UL_OVF drops (an ordered subsequence, a
 count equal to the counter), bundle timeouts (the uplink tests leave CFG_BTO
 above the weight-ready time, and a test that provokes a timeout tells the
-model) and FIFO overflow (never provoked). The downlink and the tree port are not modeled.
+model) and FIFO overflow (never provoked). A tree is modeled as one chip with
+every antenna of the tree (up to 256), because partial sums are exact. The
+tree tests tell the model which data REs leave the root incomplete (zeros
+with MERGE_TO), since that depends on the fault that the test injects. For the tree tests the model also gives the
+downlink beats of an RE precoded with a stored bundle of a named generation
+and calibration 1.0, while the downlink model of section 2.4 covers binding
+and calibration on one chip. The link protocol and its timers are not
+modeled.
 
 2.2 Double-precision path
 -------------------------
@@ -123,6 +133,38 @@ The estimate scale F follows the rule of the interface datasheet (section
 pilot symbol's mean complex sample power in aligned input LSB squared. The
 generator also reports its own noise variance (``noise_power``), against which
 the reported noise is checked.
+
+2.4 Downlink model
+------------------
+
+The downlink model (``dv/model/nkr_model_dl.c``) keeps its own copy of the
+uplink model and feeds it the accepted uplink beats and the APB writes that
+the bench sees at the ports, so it follows commits, schedules and pilots as
+the core does. When the RE of a pilot symbol's last active subcarrier is
+accepted, the generation is complete and the model copies the weights, beta,
+validity and snapshot of each of its bundles. The first RE of a downlink
+symbol binds the symbol to the newest complete generation, and each RE is
+then precoded as the architecture document states (section 3.8): the bundle
+from the generation's own layout, beta normalization of the layers below the
+generation's K, the lane sums with the detector weights, calibration,
+rounding and the SAT flag of each beat. An RE without a generation, outside
+the generation's PRB range or in an invalid bundle is expected as zeros with
+NO_WEIGHTS, FRAMING or INVALID. The counters DL_RE_IN, DL_RE_OUT and DL_SAT
+and the downlink bits of ERR are kept as well.
+
+Two outcomes depend on timing, and the bench checks them by rule. For an RE
+that was accepted before a CAL write ended, or while one is in its APB
+transfer, each antenna may use the old or the new coefficient, but never a
+mix of I and Q. When a test lets a newer pilot overtake a symbol's intake,
+which the input rules forbid, an RE may also leave as zeros with GEN_MISM or
+INVALID, and any other value fails.
+
+The leakage meter applies the definition of the architecture document
+(section 3.8) to the output bits. Its own choices are the calibration error
+e_a of each antenna, drawn by the test within +-1.5 dB and any phase, with
+``CAL a = 1/e_a`` written in Q1.14, 64QAM layer symbols at -12 dBFS a layer,
+and the figure taken per bundle run of one symbol, worst layer of the worst
+run.
 
 3. Running
 ==========
@@ -166,86 +208,144 @@ commits and ``+max_reports=N`` lists up to N mismatching REs.
 The top-level tests are listed below. All of them run on fixed seeds, on the
 build a64_l16_c1 unless the table names others.
 
-==============  ==============================================================
-test            content
-==============  ==============================================================
-smoke           one slot, 4 PRBs, K = 4, a pilot and three data symbols
-uc1_short       16 layers, 2-PRB bundles, 24 PRBs, four slots of a pilot and
-                three data symbols at line rate (Rayleigh and Kronecker, MMSE
-                and ZF, up to 30 dB condition number, -18 to -42 dBFS),
-                CFG_BTO at 2 us, weight-ready time of every bundle
-uc1_full        273 PRBs, 14-symbol slots with pilots on symbols 2 and 11,
-                eight slots from -6 to -42 dBFS in both modes, condition
-                numbers to 30 dB, weight-ready time of every bundle (accept
-                suite)
-corners         odd final bundle at the carrier edge with an all-zero and four
-                saturated antennas, a pilot on symbol 13 followed by the next
-                slot's data, data before the slot's pilot, framing errors
-twin_users      two identical users in MMSE and ZF at 40 dB SNR, with NEAR_SING
-                or ILL_COND raised and the other layers within the error
-                target
-bundles_1prb    136 bundles of one PRB at K = 12, every bundle valid before
-                the next symbol's RE of it, weight-ready time of every bundle
-gains_level     K = 5 and 13 with L = 4 and lane gains, -42 dBFS at 13 dB
-                SNR (about 30 dB SINR after detection)
-resets          a core reset alone and an APB reset alone in mid-traffic, an
-                APB access during the core reset, a beat and an APB access in
-                the first cycle after each reset
-backpressure    random ``tready``, ``tready`` low within the 64-RE buffer and
-                beyond it
-regs            reset values, fields and unused bits, unlisted addresses,
-                pilot, calibration and schedule tables, commit at an armed target, ten illegal commits, W1C,
-                interrupt, counters, power meter, saturation counters, a
-                commit naming the slot in progress (CFG_LATE)
-sweep           MMSE and ZF at K = NKR_LAYERS on the builds a16_l4_c1,
-                a32_l8_c1 and a64_l8_c1
-k_not_multiple  K = 5, 6, 13 and 14 with L = 4, the SINR against the
-                double-precision path and the mean reported noise against the
-                generator's noise variance (bias within 0.25 dB)
-generations     two slots of two pilots each with new channels at the second
-                pilot, MMSE then ZF, exactly one output per data RE
-pilot_unset     pilot table entries unwritten after power-up and after a core
-                reset give an INVALID bundle and PILOT_UNSET, entries read zero
-                until written, the first transfer after the reset writes the
-                table within the transfer time bound
-reconfig        K, PRB range, P (1, 2, 4), L and MMSE/ZF changed every slot
-                through the armed commit, every fourth slot's next set
-                written half before and half after its start, an illegal
-                mixed set armed for its own slot refused, data ahead of a
-                slot's pilot (a64_l16_c1 and a16_l4_c1; reconfig_full runs 40
-                slots up to 273 PRBs in the accept suite)
-frame_wrap      from SFN 1023 across the frame and SFN wrap, a commit armed
-                for a slot with no uplink symbol, a pilot on symbol 13 of slot
-                19, a narrower range for a repeated slot number (RANGE), a
-                pilot over fewer PRBs than the range (INVALID)
-bad_input       CFG_BTO = 1 between two valid slots (every RE zeroed with
-                INVALID), short, long and swapped REs in a pilot symbol, a
-                decreasing subcarrier in data, identical users in one cover
-                group at K = NKR_LAYERS in MMSE and ZF
-missed_bundle   a pilot that never opens bundle 0 under CFG_BTO = 30000, with
-                data over the whole range
-edge_bundles    P = 4 with a final bundle of 7 PRBs, an all-zero antenna and
-                four saturated antennas, P = 4 over 3 PRBs, P = 1 at PRB 272,
-                P = 2 over the whole carrier
-accuracy        output and SINR error at -6, -12, -24, -36 and -42 dBFS, K = 1
-                and K = 16, Rayleigh and Kronecker, 30 dB condition number in
-                MMSE and ZF, F by the rule of the interface datasheet
-                (accuracy_full in the accept suite)
-tree_pair       two chips (a16_l4_c2 and a64_l16_c2), the root's output
-                against the model of one chip with every antenna of the tree,
-                links up, exactly one output per RE in order
-tree_identity   a two-chip 128-antenna tree (a64_l16_c2) and one 128-antenna
-                chip (a128_l16_c1) against the same 128-antenna model, with a
-                digest of every output bit of each run
-tree_order      the antenna blocks assigned to the chips in another order
-                (a16_l4_c2 and a16_l4_c4), the same output digest
-tree_crc        bit errors on every tree line in both directions, replays,
-                outputs unchanged, worst weight-ready time and RE latency
-tree_quad       four chips in a tree of depth two (a16_l4_c4); tree_quad_full
-                is the full-size form in the accept suite
-tree_drop       a child that misses a pilot symbol, the slot's REs zeroed
-                and flagged on the root, the next slot correct
-==============  ==============================================================
+==================  ==============================================================
+test                content
+==================  ==============================================================
+smoke               one slot, 4 PRBs, K = 4, a pilot and three data symbols
+uc1_short           16 layers, 2-PRB bundles, 24 PRBs, four slots of a pilot and
+                    three data symbols at line rate (Rayleigh and Kronecker, MMSE
+                    and ZF, up to 30 dB condition number, -18 to -42 dBFS),
+                    CFG_BTO at 2 us, weight-ready time of every bundle
+uc1_full            273 PRBs, 14-symbol slots with pilots on symbols 2 and 11,
+                    eight slots from -6 to -42 dBFS in both modes, condition
+                    numbers to 30 dB, weight-ready time of every bundle (accept
+                    suite)
+corners             odd final bundle at the carrier edge with an all-zero and four
+                    saturated antennas, a pilot on symbol 13 followed by the next
+                    slot's data, data before the slot's pilot, framing errors
+twin_users          two identical users in MMSE and ZF at 40 dB SNR, with NEAR_SING
+                    or ILL_COND raised and the other layers within the error
+                    target
+bundles_1prb        136 bundles of one PRB at K = 12, every bundle valid before
+                    the next symbol's RE of it, weight-ready time of every bundle
+gains_level         K = 5 and 13 with L = 4 and lane gains, -42 dBFS at 13 dB
+                    SNR (about 30 dB SINR after detection)
+resets              a core reset alone and an APB reset alone in mid-traffic, an
+                    APB access during the core reset, a beat and an APB access in
+                    the first cycle after each reset
+backpressure        random ``tready``, ``tready`` low within the 64-RE buffer and
+                    beyond it
+regs                reset values, fields and unused bits, unlisted addresses,
+                    pilot, calibration and schedule tables, commit at an armed target, ten illegal commits, W1C,
+                    interrupt, counters, power meter, saturation counters, a
+                    commit naming the slot in progress (CFG_LATE), the DL_SAT
+                    and STALE_EPOCH registers, downlink saturation counts
+                    against the model after a near-full-scale symbol
+commit_overlap      a COMMIT write whose APB transfer meets the first beat of its
+                    target slot at eight offsets, exactly one of taken and
+                    CFG_LATE, registers and every output against the model told
+                    that order (a16_l4_c1)
+sweep               MMSE and ZF at K = NKR_LAYERS on the builds a16_l4_c1,
+                    a32_l8_c1 and a64_l8_c1
+k_not_multiple      K = 5, 6, 13 and 14 with L = 4, the SINR against the
+                    double-precision path and the mean reported noise against the
+                    generator's noise variance (bias within 0.25 dB)
+generations         two slots of two pilots each with new channels at the second
+                    pilot, MMSE then ZF, exactly one output per data RE
+pilot_unset         pilot table entries unwritten after power-up and after a core
+                    reset give an INVALID bundle and PILOT_UNSET, entries read zero
+                    until written, the first transfer after the reset writes the
+                    table within the transfer time bound
+reconfig            K, PRB range, P (1, 2, 4), L and MMSE/ZF changed every slot
+                    through the armed commit, every fourth slot's next set
+                    written half before and half after its start, an illegal
+                    mixed set armed for its own slot refused, data ahead of a
+                    slot's pilot (a64_l16_c1 and a16_l4_c1; reconfig_full runs 40
+                    slots up to 273 PRBs in the accept suite)
+frame_wrap          from SFN 1023 across the frame and SFN wrap, a commit armed
+                    for a slot with no uplink symbol, a pilot on symbol 13 of slot
+                    19, a narrower range for a repeated slot number (RANGE), a
+                    pilot over fewer PRBs than the range (INVALID)
+bad_input           CFG_BTO = 1 between two valid slots (every RE zeroed with
+                    INVALID), short, long and swapped REs in a pilot symbol, a
+                    decreasing subcarrier in data, identical users in one cover
+                    group at K = NKR_LAYERS in MMSE and ZF
+missed_bundle       a pilot that never opens bundle 0 under CFG_BTO = 30000, with
+                    data over the whole range
+edge_bundles        P = 4 with a final bundle of 7 PRBs, an all-zero antenna and
+                    four saturated antennas, P = 4 over 3 PRBs, P = 1 at PRB 272,
+                    P = 2 over the whole carrier
+accuracy            output and SINR error at -6, -12, -24, -36 and -42 dBFS, K = 1
+                    and K = 16, Rayleigh and Kronecker, 30 dB condition number in
+                    MMSE and ZF, F by the rule of the interface datasheet
+                    (accuracy_full in the accept suite)
+tree_pair           two chips (a16_l4_c2 and a64_l16_c2), the root's output
+                    against the model of one chip with every antenna of the tree,
+                    links up, exactly one output per RE in order
+tree_identity       a two-chip 128-antenna tree (a64_l16_c2) and one 128-antenna
+                    chip (a128_l16_c1) against the same 128-antenna model, with a
+                    digest of every output bit of each run
+tree_order          two assignments of antenna blocks to chips in one run, on two
+                    chips (swapped, then in order) and on four (two of four
+                    permutations by seed), every output equal to the model
+tree_crc            bit errors on every tree line in both directions, replays,
+                    outputs unchanged, worst weight-ready time and RE latency
+tree_crc_slot       full carrier, the deepest leaf's detector frames fail their
+                    CRC from late in slot 0's last data burst until 2,000 cycles
+                    into slot 1's pilot burst, so replays run across the slot
+                    boundary and a configuration change, every output exact,
+                    worst weight-ready time and RE latency under replay
+tree_quad           four chips in a tree of depth two (a16_l4_c4); tree_quad_full
+                    is the full-size form (four 64-antenna chips, 256 antennas,
+                    273 PRBs) in the accept suite
+tree_drop           the deepest leaf (two and four chips) misses a pilot symbol,
+                    its parent raises CHILD_TO, the slot's REs leave as zeros
+                    with INVALID, the leaf counts no bad bundle, the next slot
+                    exact
+tree_drop_data      a leaf gets 24 REs less (those REs zeros with MERGE_TO, the
+                    others exact), then its detector frames are dropped on the
+                    line for 1,500 cycles (REs zeros with MERGE_TO or exact, late
+                    partials STALE), CFG_MTO 800, the rest exact
+tree_child_reset    core reset of a non-root chip (the middle chip or a leaf of
+                    four) halfway through a data symbol, every later RE of the
+                    slot zeros with MERGE_TO, the parent's LINK_DOWN, ROLE and
+                    pilot table rewritten, links up in a new epoch, the next two
+                    slots exact
+tree_dl             downlink layer symbols at the root after a pilot, every beat
+                    of every chip equal to the model of the whole array
+                    (a64_l16_c2 and a128_l16_c1 give the same bits, a16_l4_c4),
+                    DL_RE_IN and DL_RE_OUT of every chip
+tree_dl_leakage     the dl_leakage run on a tree (four conditions over 8 PRBs),
+                    every chip's beats against the downlink model of the whole
+                    array, leakage on the whole array's output, DL_RE_IN,
+                    DL_RE_OUT and DL_SAT of every chip, CFG_BTO 4,096 (a16_l4_c2
+                    and a16_l4_c4); tree_dl_leakage_full runs all ten conditions
+                    over 273 PRBs on four 64-antenna chips in the accept suite
+dl_bits             downlink after a pilot, every TDATA and TUSER bit against the
+                    model, K = NKR_LAYERS - 3 and NKR_LAYERS in MMSE and ZF, a
+                    symbol before any pilot (NO_WEIGHTS), subcarriers outside
+                    the range (FRAMING), random ``dl_out_tready`` on seed 2
+                    (a64_l16_c1 and a16_l4_c1)
+dl_leakage          leakage through the reciprocal channel over 8 PRBs, four
+                    conditions of ``dv/tests/cases/dl_leakage_conditions.txt``;
+                    dl_leakage_full runs all ten over 273 PRBs in the accept
+                    suite
+dl_layer_change     a commit of a new K in the middle of a downlink symbol, a
+                    symbol after the commit and before the new pilot (old K
+                    and weights), then the new K (a64_l16_c1 and a16_l4_c1)
+dl_bundle_change    a pilot with another bundle size while a bound symbol is
+                    still read, no RE zeroed, then the output held while a
+                    third pilot overtakes a symbol's intake (a64_l16_c1 and
+                    a16_l4_c1)
+dl_overlap          a downlink symbol across an uplink data burst and the next
+                    pilot burst over 168 PRBs, weight-ready time of the pilot,
+                    no input stall, downlink throughput with the array free and
+                    during each burst (a64_l16_c1 and a16_l4_c1)
+dl_calib            CAL reset value and read-back, CAL written during traffic,
+                    DL_SAT and SAT, random and held ``dl_out_tready``, a core
+                    reset in mid-symbol with a beat held across it, then CAL
+                    at 1.0 and NO_WEIGHTS (a64_l16_c1 and a16_l4_c1)
+==================  ==============================================================
 
 5. Measured figures
 ===================
@@ -410,6 +510,136 @@ count without the unused cover codes would be 0.5 to 1.4 dB high. The longest
 APB transfer out of reset was 100.1 ns, inside the bound of section 6.6 of the
 interface datasheet at every ``pclk``.
 
+5.5 Downlink results
+--------------------
+
+The downlink tests were run through ``make test-<test>`` on each of their
+builds and seeds, and every run passed with every downlink beat equal bit for
+bit to the downlink model. dl_leakage_full (accept suite) was run on the RTL
+before the second weight set and the clamp rule of the architecture document
+(section 3.8) and has not been run since, and tree_dl_leakage_full has not
+been run. The figures are listed below.
+
+================  ======  ==============================================
+test              runs    figure
+                  passed
+================  ======  ==============================================
+dl_bits           4 of 4  551 REs a run, 35 of them zeroed by rule
+dl_leakage        1 of 1  leakage -50.3 dB, worst of four conditions
+dl_leakage_full   1 of 1  leakage -45.3 dB, worst of ten conditions
+                          (earlier RTL, see above)
+dl_layer_change   4 of 4  no RE zeroed
+dl_bundle_change  4 of 4  no RE zeroed, also with the output held
+dl_overlap        2 of 2  weight ready 612 cycles, no input stall
+dl_calib          2 of 2  held beat taken with the ROLE write, 38 REs
+                          taken with the output held at 16 antennas and
+                          26 at 64 (the bound)
+tree_dl_leakage   2 of 2  leakage -62.0 dB on two chips and -61.4 dB on
+                          four, worst of four conditions at K = 4
+================  ======  ==============================================
+
+The leakage target is below -40 dB of the desired layer. In dl_leakage_full
+the worst case is ZF on a Kronecker channel at a 30 dB condition number and
+-42 dBFS (-45.3 dB, mean -55.5 dB over the 136 bundles). The worst MMSE
+slot, a Rayleigh channel at the same condition number and level, gives -47.6
+dB. The DL_LEAKAGE line of the test prints the figure. Layer symbols are
+64QAM at -12 dBFS a layer.
+
+The downlink throughput measured by dl_overlap is given in the following
+table, in cycles an RE at the output.
+
+==============  ==========  =====================  ===================
+build           array free  uplink data burst      pilot burst
+==============  ==========  =====================  ===================
+a64_l16_c1      4.00        held, no RE            10.5
+a16_l4_c1       1.00        2.99                   1.20
+==============  ==========  =====================  ===================
+
+At 64 antennas the downlink input is held for the whole uplink data burst,
+as the architecture document states, and during a pilot burst the downlink
+runs at 10.5 cycles an RE, because weight generation shares the array. The
+pilot moves at 4 cycles an RE, so a downlink symbol that meets a pilot burst
+must start well ahead of it to finish its intake first (interface datasheet,
+section 4.3). A rate is taken over the span of the REs that leave inside the
+burst. In dl_bundle_change the symbol whose output was held while the next
+pilot ran came out with its own generation's weights on every RE. In dl_calib
+the beat offered across the core reset was taken 11 to 14 cycles before the
+ROLE write's PREADY, because the write lands in the core before the APB
+transfer ends. With the output held, dl_calib saw 38 REs taken at 16 antennas
+and 26 at 64, the bound of the interface datasheet (section 4.6), and 32 and
+24 REs taken before the first output beat of a symbol with the output free.
+
+5.6 Tree results
+----------------
+
+The tree tests compare the root's uplink output with the model of one chip
+holding every antenna of the tree, and tree_dl compares every downlink beat
+of every chip with the same model. The figures below are the worst over the
+seeds of each build. The weight-ready figure is the worst chip, high by at
+most the poll interval of 49 cycles.
+
+================  ===========  ======  =========  ==========  =================
+test              build        runs    RE         weight      result
+                               passed  latency,   ready,
+                                       cycles     cycles
+================  ===========  ======  =========  ==========  =================
+tree_pair         a16_l4_c2    2 of 2  164        413         exact
+tree_pair         a64_l16_c2   2 of 2  185        837         exact
+tree_identity     a64_l16_c2   1 of 1  185        837         same digest as
+                                                              one chip
+tree_identity     a128_l16_c1  1 of 1  88         741         exact
+tree_order        a16_l4_c2    2 of 2  164        414         exact
+tree_order        a16_l4_c4    2 of 2  280        583         exact
+tree_quad         a16_l4_c4    2 of 2  280        553         exact
+tree_crc          a16_l4_c2    2 of 2  267        514         exact
+tree_crc          a16_l4_c4    2 of 2  531        829         exact
+tree_crc_slot     a16_l4_c2    1 of 1  7,830      2,520       exact
+tree_crc_slot     a16_l4_c4    1 of 1  8,358      2,589       exact
+tree_drop         a16_l4_c2    2 of 2  164        413         exact
+tree_drop         a16_l4_c4    2 of 2  280        583         exact
+tree_child_reset  a16_l4_c2    2 of 2  4,139      413         exact
+tree_child_reset  a16_l4_c4    2 of 2  4,145      583         exact
+tree_drop_data    a16_l4_c2    2 of 2  843        413         exact, 96 STALE
+tree_drop_data    a16_l4_c4    2 of 2  849        583         exact, 96 STALE
+tree_dl           a64_l16_c2   1 of 1  185        839         every DL beat
+tree_dl           a128_l16_c1  1 of 1  88         741         every DL beat
+tree_dl           a16_l4_c4    1 of 1  280        583         every DL beat
+tree_quad_full    a64_l16_c4   0 of 1  304        1,112       leaf bundles
+                                                              time out
+================  ===========  ======  =========  ==========  =================
+
+The tree_quad row was measured after children's Gram frames were streamed
+through the merge (architecture document, section 4.5), which brought its
+worst weight-ready time from 583 to 553 cycles. One run of tree_crc on
+a16_l4_c4 after that change gave 553 cycles and an RE latency of 413. The
+other rows, tree_quad_full included, are from the RTL before that change. In
+tree_drop_data every run counted the 96 stale partials in counter 7.
+
+The two-chip 128-antenna tree and the 128-antenna chip gave the same uplink
+digest (7cd86aeede4aa3bd in tree_identity) and every downlink beat of both
+equal to the model of 128 antennas, 192 REs of two generations, so the
+downlink is bit-identical as well. In tree_crc_slot 245 CRC errors and 16
+replays delayed the leaf's detector frames across the slot boundary for
+about 9,000 cycles, and the Gram frames of the next pilot queued behind them,
+so the figures of that row are those under replay. The RE latency of
+tree_child_reset includes the REs that wait CFG_MTO (4,096 cycles) for the
+reset chip. The reset chip's links were up again 1,270 to 1,314 cycles after
+its reset. Of the REs of the burst before the reset, 14 to 38 of 48 left as
+zeros with MERGE_TO, and all 144 REs after it did.
+
+tree_quad_full (four 64-antenna chips, 256 antennas, 273 PRBs, pilot and 11
+data symbols in each of two slots, CFG_BTO 983 cycles) ran to its end in
+600 s. Chips 0 to 2 counted all 272 bundles valid, while the deepest leaf
+(chip 3) counted 111 valid and 161 timed out, so 42,636 of 72,072 output REs
+left as zeros with INVALID. The other REs were exact and left within 304
+cycles (618 ns) of their last input beat, against the 2.5 us target. The
+same run with CFG_BTO at 30,000 cycles (``+bto=30000``, a diagnosis only)
+gave every RE exact (output error -67.1 dB, SINR error 0.000 dB) and worst
+weight-ready times of 920, 1,020, 1,018 and 1,112 cycles on chips 0 to 3,
+so the 2 us (983-cycle) target is missed by the chips below the root. With
+CFG_BTO at 983 those times fall in the window of the interface datasheet
+(section 6.7) in which a timeout is allowed.
+
 6. Open questions
 =================
 
@@ -446,7 +676,10 @@ datasheet now settles four more, and the model follows it: F is legal from 1
 to 6 (6.2), a commit naming the slot in progress is refused with CFG_LATE
 (6.2), the bundle timeout starts at the last beat of the last pilot RE (6.7),
 R is 54 bits wide, so it does not wrap, and ``dl_in_tready`` stays low after a
-core reset until ROLE enables the downlink (7).
+core reset until ROLE enables the downlink (7). Counter 13 (FRAMING) counts
+uplink REs only (6.5), and a clamp of a normalized layer symbol sets SAT on
+every beat of its RE and counts in DL_SAT but in no DL_SAT a register
+(architecture document, section 3.8). The downlink model follows both.
 
 Two observations concern the flags of identical users. The numerics study
 models them by copying one user's estimate to the other, which puts the
@@ -456,3 +689,124 @@ raises the second pivot to up to about 31 s with 2-PRB bundles and 50 s with
 1-PRB bundles (section 5.3), so a threshold of 2.0 never raises NEAR_SING. For
 the same reason the ZF pivot clamps only above about 30 dB SNR, and the
 twin_users test runs at 40 dB SNR.
+
+7. Continuous integration
+=========================
+
+7.1 Targets
+-----------
+
+``.ci/run`` runs the make targets below in this order on a clean clone, each
+under ``make -k -j`` with one job a core, and prints the time of each. A tool
+that is not on PATH stops the run before the first target.
+
+===========  =================================================================
+target       content
+===========  =================================================================
+lint         Verilator -Wall and slang on each shipped build
+test         every ``ci`` top-level run, every unit test and ``check_numpy.py``
+elab         Yosys reads the whole design and finds no latch, loop, undriven
+             or multiply driven net
+mutants      the mutant table against the unit tests
+coverage     the coverage runs of section 7.2 and the floors of each unit
+formal-ci    the proofs of ``formal/ci`` (section 7.3)
+===========  =================================================================
+
+Every bound checker runs in every build of ``test`` and ``coverage``. make
+starts the runs, and the builds they need, in a fixed order with the longest
+first (``SLOW_TESTS`` and ``SLOW_BUILDS`` in the Makefile), so that short runs
+fill the end. Unit builds are compiled at -O0, because most unit tests run
+for seconds while their full-size builds compile for minutes. The link unit
+test and the design in the top-level builds stay at Verilator's -Os, because
+their runs take minutes. The top-level testbench's own files are compiled at
+-O0 (``dv/top/common/tb_compile.mk``), because every test ends up in one
+coroutine function that gcc takes over 20 minutes to compile at -Os and
+90 seconds at -O0, and ``nkr_top`` is kept out of the testbench's files for
+this (``dv/top/common/tb.vlt``). A dl_overlap run on a16_l4_c1 took 23 s
+with this split and 24 s with the whole build at -Os.
+
+7.2 Coverage
+------------
+
+``make coverage`` builds ``tb_top`` with ``--coverage`` for a16_l4_c1 and
+a16_l4_c2 and runs every ``ci`` run of these two builds on them. Every unit is
+placed in both builds, and the tree port is in use only in the two-chip
+build. The data of the runs is merged with ``verilator_coverage`` and
+summarized per unit in ``coverage.txt`` of the build folder. A point counts
+as covered when any instance of its module reaches it. Line and branch
+points come from ``rtl/``, cover points from the cover properties of the
+bound checkers. A missing data file, a failed run or a unit without points
+fails the target.
+
+The floors below are those of the requirements. Toggle coverage is listed
+with no floor.
+
+==========  =======  ==================================================
+kind        floor    exclusions
+==========  =======  ==================================================
+line        90 %     the generated constant tables
+                     ``nkr_che_divmod_rom``, ``nkr_che_recip_rom`` and
+                     ``nkr_rsqrt_rom``, whose unread case items are data
+branch      90 %     as for lines
+cover       100 %    none
+==========  =======  ==================================================
+
+The table below was measured on the design of the previous release with the
+runs of that release (reconfig, sweep and the tree tests). It has not been
+measured on this release's design, because ``make coverage`` did not finish
+on the shared machine in the time available. It lists the
+covered points of each kind over all points.
+
+======  ============  ============  ===============  ==========
+unit    line          branch        toggle           cover
+======  ============  ============  ===============  ==========
+ing     44/45         97/104        19476/19760      4/7
+che     71/71         210/216       90154/91850      3/7
+seq     65/72         98/114        9490/10088       1/3
+wst     56/60         120/130       28691/36628      0/3
+gram    50/53         145/158       29492/30750      2/3
+inv     164/166       439/468       51656/54982      none
+wgen    37/38         125/130       6989/7188        none
+mac     36/40         98/110        125533/127428    none
+post    54/56         135/144       28208/29606      1/5
+dl      44/55         120/166       25236/33320      none
+link    77/82         177/190       27178/28574      1/4
+common  283/328       42/50         7369/7380        3/3
+top     none          12/12         14076/15718      none
+======  ============  ============  ===============  ==========
+
+Each unit and kind below its floor is listed in
+``dv/tests/known_failures.txt`` as ``coverage:<unit>:<kind>`` and reported as
+XFAIL, so that CI runs the target, while an unlisted shortfall fails it. In
+the previous release's table, below the line floor are dl (80.0 %) and common
+(86.3 %), below the branch floor seq (86.0 %), mac (89.1 %), dl (72.3 %) and
+common (84.0 %), and below the cover floor ing, che, seq, wst, gram, post and
+link. Most of the missed lines of common are the functions of the RAM
+wrappers that pick a macro, which run at elaboration only. The cover points
+of wst are not reached by these runs. No waiver is taken for any of them.
+
+7.3 Formal proofs
+-----------------
+
+``make formal`` runs every proof of ``formal/<unit>`` at its full size and
+depth, outside CI. ``make formal-ci`` runs the forms of ``formal/ci`` on the
+same harnesses. Every proof fails on any result other than PASS, an
+undecided induction (UNKNOWN) and a time-out included.
+
+The proofs and their measured times are listed below.
+
+=====================  ========================================  ===========
+proof                  method                                    time
+=====================  ========================================  ===========
+link/nkr_link          abc pdr, unbounded                        391 s
+wst/nkr_wst            bounded, 16 cycles from reset             405 s
+ci/nkr_link_kind       k-induction at depth 8, unbounded         1 s
+ci/nkr_wst_bmc         bounded, 14 cycles from reset             89 to 101 s
+=====================  ========================================  ===========
+
+On a machine loaded about 3.5 times over its cores, ci/nkr_wst_bmc took
+373 s and once ran past its 600 s limit, which fails the target.
+
+A bounded check of the link from reset would prove nothing, because a port
+stays quiet for 1,024 cycles after reset, so the CI form proves the same
+properties by induction instead.

@@ -51,8 +51,8 @@ The state of each part is given below. What does not yet work is listed in
 | --- | --- |
 | ing, che, wst, gram, inv, wgen, mac, post, seq, link, dl | built, unit tests pass (`make test`) |
 | one-chip uplink | every top-level test passes bit for bit against the model, at one RE every four cycles |
-| tree of two and four chips | link wired in `nkr_top`; 16-antenna trees of two and four chips and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors; a child that drops a pilot is a known failure |
-| downlink | dl built, unit-tested and wired in `nkr_top`; no top-level downlink test against a model yet |
+| tree of two and four chips | 16-antenna trees of two and four chips and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a child that misses a pilot and a child's core reset; four 64-antenna chips miss the 2 us weight deadline on the deepest leaf (known issue) |
+| downlink | every beat matches the downlink model on one chip and on trees of two and four chips, at one RE every four cycles with the array free |
 
 ## Documents
 
@@ -80,12 +80,15 @@ for synthesis.
 | `make lint` | Verilator -Wall and slang on the builds 64/16, 16/4 and 32/8 |
 | `make elab` | Yosys elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test |
+| `make coverage` | line, branch, toggle and cover-point coverage of the one- and two-chip 16-antenna builds against the floors |
+| `make formal-ci` | the bounded and inductive proofs of `formal/ci` |
 | `make accept` | full-size acceptance runs (outside CI) |
 | `make formal` | SymbiYosys proofs of the link and the weight store (outside CI, about 40 min) |
 | `make model` | Murphi models of the tree port and the weight store (outside CI) |
 | `make numerics` | inverter numerics study and model cross-check (outside CI) |
 | `make synth` | ASAP7 synthesis and timing, unit by unit (outside CI) |
 | `make synth-probe` | ASAP7 timing of the array arithmetic (outside CI) |
+| `make pnr` | ASAP7 layout of one unit, `PNR_UNIT` (seq by default), through routing and the finish stage (outside CI) |
 
 CI runs `.ci/run`, which installs its Debian packages and runs `make lint`,
 `make test`, `make elab` and `make mutants`. On this 8-core machine it took about 18 minutes (lint 33 s, test 835 s, elab
@@ -107,19 +110,24 @@ requirements.
 | output and SINR error from -6 to -42 dBFS, K = 1 and 16, up to 30 dB condition number, 12 PRBs a point | -52.5 dB, 0.034 dB | below -45 dB, 0.2 dB | `make test-accuracy` |
 | the same at 100 PRBs a point | -54.0 dB, 0.034 dB | below -45 dB, 0.2 dB | `make accept` (accuracy_full) |
 | two 16-antenna chips, weights ready and RE latency | 414 cycles (842 ns), 164 cycles (334 ns) | 2 us, 2.5 us | `make test-tree_pair` |
-| four 16-antenna chips in a tree of depth two, weights ready, RE latency, output error, SINR error | 582 cycles (1.18 us), 280 cycles (570 ns), -65.6 dB, 0.012 dB | 2 us, 2.5 us, -45 dB, 0.2 dB | `make test-tree_quad` |
-| four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 582 cycles (1.18 us), 531 cycles (1.08 us), outputs bit-exact | reported | `make test-tree_crc` |
+| four 16-antenna chips in a tree of depth two, weights ready, RE latency | 553 cycles (1.13 us), 280 cycles (570 ns) | 2 us, 2.5 us | `make test-tree_quad` |
+| four 64-antenna chips over 273 PRBs, weights ready on the deepest leaf | 1,112 cycles (2.26 us), before Gram frames were streamed through the merge | 2 us (known issue) | `make accept` (tree_quad_full) |
+| four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 582 cycles (1.18 us), 531 cycles (1.08 us), outputs bit-exact, before Gram frames were streamed through the merge | reported | `make test-tree_crc` |
 | two 64-antenna chips against one 128-antenna chip | equal digests of every output bit, both bit-exact to the model | bit identity | `make test-tree_identity` |
 | MMSE near-singularity at the reset threshold 64.0 sigma^2, identical-user bundles flagged and use case 1 bundles flagged falsely | 9,840 of 9,840 and 0 of 9,864 | every identical-user bundle | `nkr_model_check mmth` (doc/verification.rst, section 3) |
 | tree port, detector frames at five REs a 16-beat frame over a 49-cycle hop | 0.800 beats a cycle taken, no credit stall | line rate | `make test-link` |
 | tree port, latency added by one corrupted frame | about 135 cycles | reported | `make test-link` |
 | inv, bundle accept interval and latency at 16 layers | 77 and 268 cycles | 80 and 300 cycles | `make test-inv` |
-| downlink throughput with the array free, 64 antennas | 5.0 to 5.2 cycles an RE | 4 cycles (known issue) | `make test-dl` |
+| downlink throughput with the array free, 64 antennas | 4.00 cycles an RE | 4 cycles | `make test-dl` |
+| downlink throughput during an uplink data burst and a pilot burst, 64 antennas | held, 10.5 cycles an RE, weights of the pilot ready within 612 cycles, no input stall | stated | `make test-dl_overlap` |
+| downlink leakage through a calibrated reciprocal channel, one 64-antenna chip, four conditions over 8 PRBs | -50.3 dB | below -40 dB | `make test-dl_leakage` |
+| the same, ten conditions over 273 PRBs | -45.3 dB (RTL before the second downlink weight set) | below -40 dB | `make accept` (dl_leakage_full) |
+| the same on two and four 16-antenna chips | -62.0 dB, -61.4 dB | below -40 dB | `make test-tree_dl_leakage` |
 | longest APB transfer out of reset | 66.6 ns | 10 pclk + 24 clk | `make accept` (uc1_full) |
 | complex 18x18 MAC, four-multiply stage, slow corner | 1,412 ps | 2,035 ps | `make synth-probe` |
 
-The use case 2 leakage (below -40 dB) and the four-chip figures at 64
-antennas a chip are not measured yet (`doc/known_issues.rst`).
+The use case 2 leakage on four 64-antenna chips is not measured yet
+(`doc/known_issues.rst`).
 
 ## Synthesis
 
@@ -135,20 +143,31 @@ Slack is the worst setup slack after gate sizing and before placement.
 | seq | full size | 18,003 | 2,468 | +320 | before this release's changes |
 | post | full size | 263,734 | 56,914 | +139 | this release |
 | wgen | full size | 131,538 | 38,462 | +202 | before this release's changes |
-| wst | full size | 152,271 | 264,828 | -343 at the grant ports, -30 register to register | before this release's changes |
-| che | full size | 1,130,150 | 173,813 | -412 | before this release's changes |
+| wst | full size | 147,241 | 264,850 | +124 | this release |
+| che | full size | 1,155,196 | 180,235 | -284 | before the last estimate, residual and accumulator changes |
 | gram | 8 layers (36 complex MACs) | 357,005 | 49,770 | +634 | this release |
-| inv | full size | not finished | | | |
-| mac | not run | | | | |
+| inv | full size | not finished (through Yosys in 65 minutes, ABC ended after 15 of 17 modules) | | | this release |
+| mac | 2 layers (32 complex MACs) | 426,468 | 57,280 | -39 at two feed-through ports, +100 register to register | before the downlink load request was registered |
 
-wst's grants are combinational from the requests, so they fail the
-half-period port budget although the whole request-to-grant loop through
-wgen and wst measures 812 ps, and its register-to-register path passes with
-709 ps once the two wide nets are buffered. che's failing paths (multi-operand
-adds, 26 x 26 squares, the estimate multiply) have since been split over more
-stages, but che has not been synthesized again since. mac at 4 layers went past 12 GB of memory and was stopped,
-and inv did not finish within the time given to it. Hold at the fast corner
-with ideal clocks was between -9 and +8 ps on every unit run, before any hold
-repair.
+wst's grants are combinational from the requests, so `syn/nkr.sdc` splits the
+request-to-grant loop through the requesting unit and wst by measured
+segments rather than giving each side half the period. che failed by up to
+284 ps in stages that hold a single multiply or a single add, although the
+flow maps every carry chain with Kogge-Stone adders; those stages have since
+been split into smaller multiplies and single carry chains, and che has not
+been synthesized again. inv gets through Yosys' optimization passes only
+with each elimination step kept as its own module, and its run had not
+ended when this release was made. mac failed only at two handshake ports
+that passed through one gate between two half-period budgets, a path that
+the registered downlink load request has since removed. Hold at the fast
+corner with ideal clocks was between -22 ps (che) and +8 ps on every unit
+run, before any hold repair.
 
-No layout has been run (`make pnr` is not written).
+## Layout
+
+`make pnr` places and routes one unit at full size with the settings and
+port budgets of synthesis, at the slow corner, with clock tree synthesis and
+hold repair. Only seq has been laid out. The figures below are those of the
+finish stage.
+
+LAYOUT_TABLE
