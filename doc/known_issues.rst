@@ -28,7 +28,9 @@ make synth on the full design               run unit by unit; mac and gram only 
                                             reduced layer counts, link and dl not
                                             synthesized, and che and inv as listed
                                             in section 3
-make pnr                                    laid out for seq only
+make pnr                                    laid out for seq only, from the previous
+                                            release's RTL; the layout of the current
+                                            seq did not finish (README)
 ==========================================  ==========================================
 
 3. Failing tests and unmet targets

@@ -167,7 +167,15 @@ run, before any hold repair.
 
 `make pnr` places and routes one unit at full size with the settings and
 port budgets of synthesis, at the slow corner, with clock tree synthesis and
-hold repair. Only seq has been laid out. The figures below are those of the
-finish stage.
+hold repair. Only seq has been laid out, from the RTL of the previous
+release, before the DL_SAT a registers and the STALE_EPOCH bit and counter
+were added. The figures below are those of the finish stage.
 
-LAYOUT_TABLE
+| unit | cells | area, um^2 | utilization | worst setup slack, ps | worst hold slack, ps | route DRC | power | wall time | peak memory | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| seq | 24,333 | 2,886 (die 6,842) | 47 % | +118.0 at 2,035 | +2.9 | 0 | 7.2 mW | 62 min | 6.7 GB | `make pnr` |
+
+A layout of the current seq did not finish. Its first run was stopped by the
+machine's memory limit in detailed routing while other jobs ran beside it,
+and the second, resumed at detailed routing, was ended with 611 routing
+violations left after two iterations to free the machine for the tests.
