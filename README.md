@@ -91,9 +91,12 @@ for synthesis.
 | `make pnr` | ASAP7 layout of one unit, `PNR_UNIT` (seq by default), through routing and the finish stage (outside CI) |
 
 CI runs `.ci/run`, which installs its Debian packages and runs `make lint`,
-`make test`, `make elab` and `make mutants`. On this 8-core machine it took about 18 minutes (lint 33 s, test 835 s, elab
-40 s, mutants 134 s, plus the package step) with a synthesis run and an
-acceptance run going on beside it, which is above the ten-minute aim.
+`make test`, `make elab`, `make mutants`, `make coverage` and
+`make formal-ci`. The last full run of the previous release's targets took
+about 18 minutes on this 8-core machine. In this release's run on a clean
+clone, with a coverage run beside it, lint took about a minute and each
+top-level build 7 to 12 minutes, and the run had not ended when this release
+was made, so its time is not given. Either is above the ten-minute aim.
 
 ## Measured results
 
