@@ -89,13 +89,14 @@ timing of gram at 16 layers               not run; 8 layers met 2,035 ps with
                                           634 ps to spare, before Gram frames were
                                           streamed through the merge
 timing of link and dl                     not synthesized
-coverage floors                           measured on the previous release only,
-                                          where dl (line and branch), common (line
-                                          and branch), seq and mac (branch) and the
+coverage floors                           below the floors on this release's RTL
+                                          (runs of a16_l4_c1 and one of
+                                          a16_l4_c2): seq branch 89.0 %, common
+                                          line 86.3 % and branch 84.0 %, and the
                                           cover points of ing, che, seq, wst, gram,
-                                          post and link were below the floors; each
-                                          is listed in ``dv/tests/known_failures.txt``
-                                          and reported as XFAIL by ``make coverage``
+                                          post and link; each is listed in
+                                          ``dv/tests/known_failures.txt`` and
+                                          reported as XFAIL by ``make coverage``
 CI time                                   above the ten-minute aim; ``.ci/run``
                                           builds ten top-level configurations
                                           (eight for the tests, two for coverage)

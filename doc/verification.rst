@@ -752,9 +752,13 @@ cover       100 %    none
 ==========  =======  ==================================================
 
 The table below was measured on the design of the previous release with the
-runs of that release (reconfig, sweep and the tree tests). It has not been
-measured on this release's design, because ``make coverage`` did not finish
-on the shared machine in the time available. It lists the
+runs of that release (reconfig, sweep and the tree tests). On this release's design, the data of the 14 runs of a16_l4_c1 and of one
+run of a16_l4_c2 (tree_drop, seed 1), merged by hand, gave every unit's line
+and branch coverage at or above 90 % except seq branches (89.0 %) and common
+(86.3 % of lines, 84.0 % of branches), with dl at 97.3 % and 91.8 % and link
+at 93.1 % and 90.4 %. The cover points of ing, che, seq, wst, gram, post and
+link stay below 100 %. The whole target had not ended when this release was
+made. It lists the
 covered points of each kind over all points.
 
 ======  ============  ============  ===============  ==========
