@@ -214,6 +214,9 @@ COVERAGE_RUNS   := $(foreach build,$(COVERAGE_BUILDS),$(call runs_on,$(build),$(
 COVERAGE_UNITS  := ing che seq wst gram inv wgen mac post dl link common top
 COVERAGE_FLOORS := line=90 branch=90 cover=100
 
+# A coverage build runs three to five times slower than a test build.
+COVERAGE_TIMEOUT ?= 2400
+
 # These generated constant tables hold one case item an entry, so an unread
 # entry is data and not logic.
 COVERAGE_EXCLUDE := rtl/che/nkr_che_divmod_rom.v rtl/che/nkr_che_recip_rom.v \
@@ -238,7 +241,7 @@ coverage: $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/result)
 
 $(COVERAGE_DIR)/%/result: $$(COVERAGE_DIR)/top/$$(word 2,$$(subst /, ,$$*))/build.log FORCE
 	@rm -f $(@D)/coverage.dat.gz
-	@NKR_RUN_ARGS=+verilator+coverage+file+$(@D)/coverage.dat \
+	@NKR_TEST_TIMEOUT=$(COVERAGE_TIMEOUT) NKR_RUN_ARGS=+verilator+coverage+file+$(@D)/coverage.dat \
 	  dv/bin/run_test $* $(COVERAGE_DIR)/top/$(word 2,$(subst /, ,$*)) $(@D) $(KNOWN_FAILURES)
 	@if [[ -f $(@D)/coverage.dat ]]; then gzip -f $(@D)/coverage.dat; fi
 
