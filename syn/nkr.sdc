@@ -75,18 +75,23 @@ set loop_grants   {wst_wgen_rd_gnt wst_wgen_wr_gnt wst_gram_rd_gnt wst_ld0_rd_gn
 # refreshed when a unit changes which outputs it registers.
 set shared_ports {
   che_pil_rdata        che_wr_quad          che_wr_slot
-  dl_mac_ld_valid      dl_mac_valid
+  dl_dn_data           dl_dn_last           dl_dn_valid          dl_mac_ld_bundle
+  dl_mac_ld_gen        dl_mac_ld_valid      dl_mac_set           dl_mac_user
+  dl_mac_valid         dl_mac_zero          dl_up_dl_ready
   gram_err             gram_inv_data        gram_inv_last        gram_inv_valid
   gram_taken_slot      gram_taken_valid     gram_up_data
   gram_up_last         gram_up_valid
   ing_dat_bundle       ing_dat_data         ing_dat_flags        ing_dat_gen
   ing_dat_last         ing_dat_snap         ing_dat_tag          ing_dat_valid
-  inv_err              inv_gram_ready       inv_wgen_data        inv_wgen_last
-  inv_wgen_valid
+  inv_dn_data          inv_dn_last          inv_dn_valid         inv_err
+  inv_gram_ready       inv_wgen_data        inv_wgen_last        inv_wgen_valid
   lnk_c0_det_data      lnk_c0_det_last      lnk_c0_det_valid     lnk_c0_gram_data
   lnk_c0_gram_last     lnk_c0_gram_valid    lnk_c1_det_data      lnk_c1_det_last
   lnk_c1_det_valid     lnk_c1_gram_data     lnk_c1_gram_last     lnk_c1_gram_valid
-  lnk_link_up          lnk_up_det_ready     lnk_up_gram_ready
+  lnk_cnt              lnk_dn_dl_ready      lnk_dn_inv_ready     lnk_err
+  lnk_link_up          lnk_up_det_ready     lnk_up_dl_data       lnk_up_dl_last
+  lnk_up_dl_valid      lnk_up_gram_ready    lnk_up_inv_data      lnk_up_inv_last
+  lnk_up_inv_valid
   mac_dat_ready        mac_dl_beat          mac_dl_ld_ready      mac_dl_ld_set
   mac_dl_ready         mac_dl_user          mac_re_bundle        mac_re_flags
   mac_re_gen           mac_re_meta          mac_re_snap          mac_re_tag
@@ -99,7 +104,7 @@ set shared_ports {
   ld0_req              ld1_req
   wgen_err             wgen_inv_ready       wgen_mac_dl_ready    wgen_mac_ld_ready
   wgen_mac_meta_data   wgen_mac_meta_valid  wgen_mac_quad_data   wgen_mac_quad_idx
-  wgen_mac_quad_set    wgen_mac_quad_valid  wgen_rd_slot
+  wgen_mac_quad_set    wgen_mac_quad_valid  wgen_rd_slot         wgen_up_inv_ready
   wgen_wr_data         wgen_wr_quad         wgen_wr_slot
   top_cnt              top_err
 }

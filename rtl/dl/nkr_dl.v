@@ -273,7 +273,23 @@ module nkr_dl #(
 
   wire unused_flags = dl_re_out_flags[DL_FL_NO_WEIGHTS];
 
-  assign dl_err = dl_err_d;
-  assign dl_cnt = dl_cnt_d;
+  // Events are registered, because the intake events follow lnk_up_dl_valid
+  // in the same cycle and both that input and the error gather pass top-level
+  // gates.
+  reg [NKR_ERR_W-1:0] dl_err_q;
+  reg [NKR_CNT_W-1:0] dl_cnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_err_q <= {NKR_ERR_W{1'b0}};
+      dl_cnt_q <= {NKR_CNT_W{1'b0}};
+    end else begin
+      dl_err_q <= dl_err_d;
+      dl_cnt_q <= dl_cnt_d;
+    end
+  end
+
+  assign dl_err = dl_err_q;
+  assign dl_cnt = dl_cnt_q;
 
 endmodule

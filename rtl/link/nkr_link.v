@@ -131,16 +131,21 @@ module nkr_link (
   wire [1:0] dn0_abort = dn_take & dn_open_q & ~dn0_skip_q & dn0_skip;
   wire [1:0] dn1_abort = dn_take & dn_open_q & ~dn1_skip_q & dn1_skip;
 
-  // Dropped packets are reported once, at their last beat
+  // Dropped packets are reported once, a cycle after their last beat. The
+  // report is registered, because the broadcast inputs come through the
+  // top-level fork and lnk_err goes out through the error gather.
   wire dn_drop = |(dn_take & dn_in_last &
       ((dn0_skip & {2{link_enable_q[1]}}) | (dn1_skip & {2{link_enable_q[2]}})));
+  reg dn_drop_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dn_open_q  <= 2'b00;
       dn0_skip_q <= 2'b00;
       dn1_skip_q <= 2'b00;
+      dn_drop_q  <= 1'b0;
     end else begin
+      dn_drop_q  <= dn_drop;
       dn_open_q  <= (dn_open_q & ~dn_take) | (dn_take & ~dn_in_last);
       dn0_skip_q <= (dn0_skip_q & ~dn_take) | (dn_take & ~dn_in_last & dn0_skip);
       dn1_skip_q <= (dn1_skip_q & ~dn_take) | (dn_take & ~dn_in_last & dn1_skip);
@@ -295,7 +300,7 @@ module nkr_link (
     link_err                    = {NKR_ERR_W{1'b0}};
     link_err[NKR_ERR_LINK_CRC]  = |port_crc_error;
     link_err[NKR_ERR_REPLAY]    = |port_replay;
-    link_err[NKR_ERR_LINK_DOWN] = |port_link_down || dn_drop;
+    link_err[NKR_ERR_LINK_DOWN] = |port_link_down || dn_drop_q;
     link_cnt                    = {NKR_CNT_W{1'b0}};
     link_cnt[NKR_CNT_CRC]       = |port_crc_error;
     link_cnt[NKR_CNT_REPLAY]    = |port_replay;
