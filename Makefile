@@ -19,7 +19,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 # Yosys and the flow hang in abc under a long TMPDIR.
 export TMPDIR  := /tmp
 
-.PHONY: all accept lint test elab coverage formal formal-ci mutants mutants-draw synth synth-probe pnr \
+.PHONY: all accept ci lint test elab coverage formal formal-ci mutants mutants-draw synth synth-probe pnr \
         flow_home model numerics format-check clean FORCE
 all: lint test elab
 
@@ -102,7 +102,7 @@ CI_RUNS     := $(patsubst ci/%,%,$(filter ci/%,$(RUNS)))
 # set the order.
 SLOW_TESTS  := accuracy che reconfig frame_wrap tree_drop tree_identity tree_quad edge_bundles \
                bad_input corners
-SLOW_BUILDS := a128_l16_c1 a16_l4_c4 a64_l16_c2 a32_l8_c1 a16_l4_c2 a64_l16_c1
+SLOW_BUILDS := a128_l16_c1 a16_l8_c4 a16_l4_c4 a64_l16_c2 a32_l8_c2 a16_l4_c2 a64_l16_c1
 runs_on      = $(foreach run,$(2),$(if $(filter $(1),$(word 2,$(subst /, ,$(run)))),$(run)))
 SLOW_RUNS   := $(foreach test,$(SLOW_TESTS),$(filter $(test)/%,$(CI_RUNS)))
 SLOW_RUNS   += $(foreach build,$(SLOW_BUILDS),$(filter-out $(SLOW_RUNS),$(call runs_on,$(build),$(CI_RUNS))))
@@ -193,7 +193,13 @@ MUTANT_BASE    := $(foreach unit,$(MUTANT_UNITS),$(filter $(unit)/$(call last_bu
 mutants: $(call run_results,$(MUTANT_BASE)) $(MUTANTS:%=$(BUILD_DIR)/mutants/%/result)
 	@dv/mutants/report $(BUILD_DIR)/mutants $(call run_results,$(MUTANT_BASE))
 
-$(BUILD_DIR)/mutants/%/result: FORCE
+# Each mutant waits for the unmutated build of its unit, so that ccache can
+# serve the C++ files that the mutation leaves unchanged.
+MUTANT_PAIRS   := $(shell awk -F'\t' '/^M[0-9]/ { print $$1 ":" $$8 }' $(MUTANT_TABLE) 2>/dev/null)
+mutant_unit     = $(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_PAIRS)))
+mutant_base     = $(call run_build,$(firstword $(call runs_of,$(call mutant_unit,$(1)),$(MUTANT_BASE))))
+
+$(BUILD_DIR)/mutants/%/result: $$(call mutant_base,$$*)/build.log FORCE
 	@dv/mutants/run $* $(@D)
 
 mutants-draw:
@@ -202,19 +208,18 @@ mutants-draw:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# The CI runs of the builds below, run again on a --coverage build of each.
+# The CI runs of the builds below, run again on a coverage build of each.
 # Every unit is placed in both, and only the two-chip build has its tree
 # port in use. Instances of a module count as one, so a point is covered when
 # any instance reaches it. The floors follow the requirements: 90% of lines
-# and of branches, and every cover point of the bound checkers. Toggle
-# coverage is listed with no floor.
+# and of branches, and every cover point of the bound checkers.
 COVERAGE_BUILDS := a16_l4_c1 a16_l4_c2
 COVERAGE_DIR    := $(BUILD_DIR)/coverage
 COVERAGE_RUNS   := $(foreach build,$(COVERAGE_BUILDS),$(call runs_on,$(build),$(CI_RUNS)))
 COVERAGE_UNITS  := ing che seq wst gram inv wgen mac post dl link common top
 COVERAGE_FLOORS := line=90 branch=90 cover=100
 
-# A coverage build runs three to five times slower than a test build.
+# A coverage run takes about twice the CPU time of its test run.
 COVERAGE_TIMEOUT ?= 2400
 
 # These generated constant tables hold one case item an entry, so an unread
@@ -223,8 +228,8 @@ COVERAGE_EXCLUDE := rtl/che/nkr_che_divmod_rom.v rtl/che/nkr_che_recip_rom.v \
                     rtl/common/nkr_rsqrt_rom.v
 VERILATOR_COV   ?= verilator_coverage
 
-# The data file of each run is kept compressed, at about a thirtieth of its
-# 100 MB, because the CI disk is small.
+# The data file of each run, about 1 MB, is kept compressed because the CI
+# disk is small.
 COVERAGE_DATA := $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/coverage.dat.gz)
 
 coverage: $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/result)
@@ -245,8 +250,11 @@ $(COVERAGE_DIR)/%/result: $$(COVERAGE_DIR)/top/$$(word 2,$$(subst /, ,$$*))/buil
 	  dv/bin/run_test $* $(COVERAGE_DIR)/top/$(word 2,$(subst /, ,$*)) $(@D) $(KNOWN_FAILURES)
 	@if [[ -f $(@D)/coverage.dat ]]; then gzip -f $(@D)/coverage.dat; fi
 
+# Only the kinds with a floor are collected. --coverage adds toggle,
+# expression and FSM points, which made each run five times slower and
+# doubled the C++ compile time of the build.
 $(COVERAGE_DIR)/top/%/build.log: FORCE
-	@NKR_VERILATOR="$(NKR_VERILATOR) --coverage" dv/bin/build_tb top $* $(@D)
+	@NKR_VERILATOR="$(NKR_VERILATOR) --coverage-line --coverage-user" dv/bin/build_tb top $* $(@D)
 
 # ----------------------------------------------------------------------------
 # Formal proofs
@@ -311,7 +319,7 @@ flow_home:
 # size on its own and timed with the port budgets of nkr.sdc. A unit may be
 # run at fewer layers with SYNTH_LAYERS_<unit>, which keeps every datapath
 # width.
-SYNTH_UNITS ?= ing seq post wgen wst che inv gram mac
+SYNTH_UNITS ?= ing seq post wgen wst che inv gram mac link dl
 
 # At 16 layers mac holds 256 and gram 136 complex MACs, about 2.4 and 1.3
 # million cells. che, at 1.1 million cells, takes 72 minutes, so these two
@@ -406,6 +414,16 @@ $(PROBE_DIR)/rows/%: flow_home FORCE
 model:
 	@command -v $(RUMUR) >/dev/null || { echo "rumur is missing (apt-get install rumur)" >&2; exit 1; }
 	@dv/bin/run_models $(BUILD_DIR)/model
+
+# ----------------------------------------------------------------------------
+# Continuous integration
+# ----------------------------------------------------------------------------
+# ci makes the CI targets in one make, so that the short jobs of one target
+# fill the cores that the long runs of another leave idle, and so that the
+# unit runs shared by test and mutants run once. make -j starts the proofs
+# first, then the long test runs, then the coverage runs, then the rest.
+ci: $(FORMAL_CI:%=$(BUILD_DIR)/formal/%.result) $(call run_results,$(SLOW_RUNS)) \
+    $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/result) test coverage mutants formal-ci lint elab
 
 # ----------------------------------------------------------------------------
 # Housekeeping
