@@ -22,7 +22,7 @@ import "DPI-C" function int nkr_dpi_model_dl_beat(
   output bit [511:0] data
 );
 
-localparam int TREE_LATENCY_LIMIT = 1229;  // 2.5 us
+localparam int TREE_LATENCY_LIMIT = (CHIPS == 1) ? LATENCY_LIMIT : 1229;  // 1.5 us, 2.5 us
 localparam int TREE_LINK_LIMIT    = 1400;
 localparam int TREE_MAX_BUNDLES   = 280;
 localparam int TREE_MODEL_MAX_ANT = 256;
@@ -867,8 +867,9 @@ task automatic tree_expect_err(int c, int bits, string why);
 endtask
 
 // Figures of the tree, then the common verdict. With targets the use case 1
-// figures of a tree apply: weights within 2 us of the last pilot RE, RE
-// latency within 2.5 us of the last input beat, error and SINR as on a chip.
+// figures apply: weights within 2 us of the last pilot RE, RE latency within
+// 2.5 us of the last input beat (1.5 us on one chip), error and SINR as on a
+// chip.
 task automatic tree_finish(bit check_targets);
   $display("FIGURES %s: links up %0d cycles after the first ROLE write", env.name,
            tree_link_cycles);
@@ -897,7 +898,8 @@ task automatic tree_finish(bit check_targets);
       env.fail($sformatf("weights ready %0d cycles after the last pilot RE, above 2 us",
                          tree_weight_max));
     if (env.sb.latency_max > longint'(TREE_LATENCY_LIMIT))
-      env.fail($sformatf("RE latency %0d cycles above 2.5 us", env.sb.latency_max));
+      env.fail($sformatf("RE latency %0d cycles above %s", env.sb.latency_max,
+                         CHIPS == 1 ? "1.5 us" : "2.5 us"));
   end
   env.finish(1'b0);
 endtask

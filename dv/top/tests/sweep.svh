@@ -1,35 +1,46 @@
 // ============================================================================
-// sweep.svh  Short MMSE and ZF run at the build's sizes
+// sweep.svh  MMSE and ZF at K = NKR_LAYERS on one to four chips
 // ============================================================================
-// builds: a16_l4_c1 a32_l8_c1 a64_l8_c1
+// builds: a16_l4_c1 a16_l4_c4 a32_l8_c2 a64_l16_c1 a64_l16_c2
 // seeds: 1
 
-task automatic test_sweep();
+`include "nkr_tb_tree.svh"
+
+// Both slots draw their channels at a set Gram condition number, so that a
+// tree of 16 antennas at 16 layers stays inside the 30 dB of the accuracy
+// target. The tree_sweep test runs the other points of the sweep.
+task automatic sweep_run(string name);
   int classes[14] = '{CLASS_PILOT, CLASS_DATA, CLASS_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
 
-  env = new("sweep", u_harness.vchip[0], NKR_ANTENNAS, NKR_LAYERS, NKR_PRBS);
-  env.max_cycles = 400_000;
-  env.start();
-  env.note($sformatf("build of %0d antennas and %0d layers", NKR_ANTENNAS, NKR_LAYERS));
+  tree_start(name, 1_000_000);
+  tree_link_up();
+  env.note($sformatf("%0d chips of %0d antennas, %0d layers", CHIPS, NKR_ANTENNAS, NKR_LAYERS));
   env.sc.k         = NKR_LAYERS;
+  env.sc.l         = 4;
+  env.sc.p         = 2;
   env.sc.prb_first = 30;
-  env.sc.prb_count = 8;
-  env.sc.snr_db    = 20.0;
-  env.sc.rms_dbfs  = -24.0;
-  env.load_pilots(30 * 12, 38 * 12);
+  env.sc.prb_count = 16;
+  env.sc.bto       = 4096;
+  tree_pilots(30 * 12, 46 * 12);
 
   // MMSE on a Rayleigh channel, then ZF on a Kronecker channel
   for (int zf = 0; zf < 2; zf++) begin
-    env.sc.zf   = zf;
-    env.sc.chan = zf;
+    env.sc.zf       = zf;
+    env.sc.chan     = zf;
+    env.sc.cond_db  = (zf != 0) ? 30.0 : 20.0;
+    env.sc.snr_db   = (zf != 0) ? 30.0 : 20.0;
+    env.sc.rms_dbfs = (zf != 0) ? -30.0 : -18.0;
     env.clear_phase();
-    env.run_next_slot(classes, 0, 2);
+    tree_run_next_slot(classes, 0, 2);
+    env.note($sformatf("worst Gram condition %.1f dB", nkr_dpi_gen_get(env.gen, "cond_db")));
     env.drain();
     env.check_accuracy(zf != 0 ? "ZF" : "MMSE");
   end
 
-  env.check_stream_counters();
-  env.check_err((1 << ERR_FRAMING) | (1 << ERR_CFG_ILLEGAL) | (1 << ERR_BUNDLE_TO) |
-                (1 << ERR_UL_OVF) | (1 << ERR_FIFO_OVF) | (1 << ERR_NO_WEIGHTS));
-  env.finish(1);
+  tree_check_chips(0);
+  tree_finish(1'b1);
+endtask
+
+task automatic test_sweep();
+  sweep_run("sweep");
 endtask
