@@ -7,29 +7,34 @@ module nkr_che_chk #(
     parameter int NKR_LAYERS   = 16,
     parameter int NKR_PRBS     = 273
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        ing_pil_valid,
-    input logic        ing_pil_last,
-    input logic        ing_pil_bundle_last,
-    input logic        ing_sym_start,
-    input logic        seq_pil_req,
-    input logic        che_pil_ack,
-    input logic        che_alloc_valid,
-    input logic        wst_alloc_done,
-    input logic        che_wr_valid,
-    input logic [ 7:0] che_wr_quad,
-    input logic        che_done_valid,
-    input logic [15:0] che_done_flags,
-    input logic [31:0] che_err,
-    input logic [15:0] che_cnt,
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ing_pil_valid,
+    input logic [511:0] ing_pil_data,
+    input logic [  3:0] ing_pil_beat,
+    input logic         ing_pil_last,
+    input logic [ 30:0] ing_pil_tag,
+    input logic         ing_pil_bundle_first,
+    input logic         ing_pil_bundle_last,
+    input logic [ 43:0] ing_pil_snap,
+    input logic         ing_sym_start,
+    input logic         seq_pil_req,
+    input logic         che_pil_ack,
+    input logic         che_alloc_valid,
+    input logic         wst_alloc_done,
+    input logic         che_wr_valid,
+    input logic [  7:0] che_wr_quad,
+    input logic         che_done_valid,
+    input logic [ 15:0] che_done_flags,
+    input logic [ 31:0] che_err,
+    input logic [ 15:0] che_cnt,
     // Internal state
-    input logic [ 2:0] ring_used,
-    input logic [ 1:0] buf_busy,
-    input logic        fin_read,
-    input logic        fin_buf,
-    input logic        acc_read,
-    input logic        acc_buf
+    input logic [  2:0] ring_used,
+    input logic [  1:0] buf_busy,
+    input logic         fin_read,
+    input logic         fin_buf,
+    input logic         acc_read,
+    input logic         acc_buf
 );
 
   `include "nkr_defs.vh"
@@ -174,6 +179,59 @@ module nkr_che_chk #(
   c_symbol_start :
   cover property (@(posedge clk) disable iff (checks_off) ing_sym_start && !ing_pil_valid);
 
+  // Bundle shape and silent antennas
+  logic [NKR_ANTENNAS-1:0] re_zero_q;
+  logic [NKR_ANTENNAS-1:0] re_zero;
+  logic [NKR_ANTENNAS-1:0] bundle_zero_q;
+  logic [NKR_ANTENNAS-1:0] bundle_zero;
+  logic                    re_first_q;
+  logic                    re_first;
+  int                      bundle_res_q;
+  int                      first_prb_q;
+  int                      pilot_prb;
+  int                      bundle_prbs;
+
+  always_comb begin
+    re_zero = re_zero_q;
+    for (int lane = 0; lane < 16; lane++) begin
+      if (16 * int'(ing_pil_beat) + lane < NKR_ANTENNAS)
+        re_zero[16*int'(ing_pil_beat)+lane] = ing_pil_data[32*lane+:32] == 32'd0;
+    end
+    re_first    = re_first_q || ing_pil_bundle_first;
+    bundle_zero = (re_first ? '1 : bundle_zero_q) & re_zero;
+    pilot_prb   = int'(ing_pil_tag[30:19]) / 12;
+    bundle_prbs = pilot_prb - (re_first ? pilot_prb : first_prb_q) + 1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      re_zero_q     <= '0;
+      bundle_zero_q <= '0;
+      re_first_q    <= 1'b0;
+      bundle_res_q  <= 0;
+      first_prb_q   <= 0;
+    end else if (ing_pil_valid) begin
+      re_zero_q  <= re_zero;
+      re_first_q <= re_first && !ing_pil_last;
+      if (ing_pil_last) begin
+        bundle_zero_q <= bundle_zero;
+        bundle_res_q  <= re_first ? 1 : bundle_res_q + 1;
+        if (re_first) first_prb_q <= pilot_prb;
+      end
+    end
+  end
+
+  // The final bundle ends on the last PRB of the carrier with other than P PRBs
+  c_odd_edge_bundle :
+  cover property (@(posedge clk) disable iff (checks_off)
+      ing_pil_valid && ing_pil_last && ing_pil_bundle_last && pilot_prb == NKR_PRBS - 1
+      && bundle_prbs != int'(ing_pil_snap[NKR_SNAP_P_LSB+:3]));
+
+  c_zero_antenna :
+  cover property (@(posedge clk) disable iff (checks_off)
+      ing_pil_valid && ing_pil_last && ing_pil_bundle_last && bundle_res_q >= 11
+      && bundle_zero != '0);
+
 endmodule
 
 bind nkr_che nkr_che_chk #(
@@ -181,26 +239,31 @@ bind nkr_che nkr_che_chk #(
     .NKR_LAYERS  (NKR_LAYERS),
     .NKR_PRBS    (NKR_PRBS)
 ) u_che_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ing_pil_valid      (ing_pil_valid),
-    .ing_pil_last       (ing_pil_last),
-    .ing_pil_bundle_last(ing_pil_bundle_last),
-    .ing_sym_start      (ing_sym_start),
-    .seq_pil_req        (seq_pil_req),
-    .che_pil_ack        (che_pil_ack),
-    .che_alloc_valid    (che_alloc_valid),
-    .wst_alloc_done     (wst_alloc_done),
-    .che_wr_valid       (che_wr_valid),
-    .che_wr_quad        (8'(che_wr_quad)),
-    .che_done_valid     (che_done_valid),
-    .che_done_flags     (che_done_flags),
-    .che_err            (che_err),
-    .che_cnt            (che_cnt),
-    .ring_used          (u_ctrl.ring_used),
-    .buf_busy           (u_ctrl.buf_busy_q),
-    .fin_read           (u_ctrl.fin_read_f0),
-    .fin_buf            (u_ctrl.fin_buf_f0),
-    .acc_read           (u_acc.acc_read_s4),
-    .acc_buf            (u_acc.acc_buf_s4)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ing_pil_valid       (ing_pil_valid),
+    .ing_pil_data        (ing_pil_data),
+    .ing_pil_beat        (4'(ing_pil_beat)),
+    .ing_pil_last        (ing_pil_last),
+    .ing_pil_tag         (ing_pil_tag),
+    .ing_pil_bundle_first(ing_pil_bundle_first),
+    .ing_pil_bundle_last (ing_pil_bundle_last),
+    .ing_pil_snap        (ing_pil_snap),
+    .ing_sym_start       (ing_sym_start),
+    .seq_pil_req         (seq_pil_req),
+    .che_pil_ack         (che_pil_ack),
+    .che_alloc_valid     (che_alloc_valid),
+    .wst_alloc_done      (wst_alloc_done),
+    .che_wr_valid        (che_wr_valid),
+    .che_wr_quad         (8'(che_wr_quad)),
+    .che_done_valid      (che_done_valid),
+    .che_done_flags      (che_done_flags),
+    .che_err             (che_err),
+    .che_cnt             (che_cnt),
+    .ring_used           (u_ctrl.ring_used),
+    .buf_busy            (u_ctrl.buf_busy_q),
+    .fin_read            (u_ctrl.fin_read_f0),
+    .fin_buf             (u_ctrl.fin_buf_f0),
+    .acc_read            (u_acc.acc_read_s4),
+    .acc_buf             (u_acc.acc_buf_s4)
 );

@@ -7,40 +7,53 @@ module nkr_dl_chk #(
     parameter int NKR_LAYERS   = 16,
     parameter int NKR_PRBS     = 273
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         cfg_root,
-    input logic         dl_in_tvalid,
-    input logic         dl_in_tready,
-    input logic         dl_out_tvalid,
-    input logic         dl_out_tready,
-    input logic [511:0] dl_out_tdata,
-    input logic [ 47:0] dl_out_tuser,
-    input logic         dl_out_tlast,
-    input logic         dl_up_dl_ready,
-    input logic         dl_dn_valid,
-    input logic         lnk_dn_dl_ready,
-    input logic [255:0] dl_dn_data,
-    input logic         dl_dn_last,
-    input logic         dl_pin_bind_valid,
-    input logic         dl_pin_unpin_valid,
-    input logic         dl_pin_release_valid,
-    input logic         dl_mac_ld_valid,
-    input logic         dl_mac_valid,
-    input logic         mac_dl_ready,
-    input logic         dl_mac_zero,
-    input logic         mac_dl_valid,
-    input logic         seq_cal_req,
-    input logic         dl_cal_ack,
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    cfg_root,
+    input logic                    dl_in_tvalid,
+    input logic                    dl_in_tready,
+    input logic                    dl_in_tlast,
+    input logic                    dl_out_tvalid,
+    input logic                    dl_out_tready,
+    input logic [           511:0] dl_out_tdata,
+    input logic [            47:0] dl_out_tuser,
+    input logic                    dl_out_tlast,
+    input logic                    lnk_up_dl_valid,
+    input logic                    lnk_up_dl_last,
+    input logic                    dl_up_dl_ready,
+    input logic                    dl_dn_valid,
+    input logic                    lnk_dn_dl_ready,
+    input logic [           255:0] dl_dn_data,
+    input logic                    dl_dn_last,
+    input logic                    ing_pil_valid,
+    input logic                    ing_pil_last,
+    input logic [            43:0] ing_pil_snap,
+    input logic                    dl_pin_bind_valid,
+    input logic                    wst_pin_bind_done,
+    input logic                    wst_pin_bind_ok,
+    input logic [            43:0] wst_pin_bind_snap,
+    input logic                    dl_pin_unpin_valid,
+    input logic                    dl_pin_release_valid,
+    input logic                    dl_mac_ld_valid,
+    input logic                    dl_mac_valid,
+    input logic                    mac_dl_ready,
+    input logic                    dl_mac_zero,
+    input logic                    mac_dl_valid,
+    input logic                    seq_cal_req,
+    input logic                    dl_cal_ack,
+    input logic [NKR_ANTENNAS-1:0] dl_sat_inc,
     // Internal state
-    input logic         issue_weights,
-    input logic         load_busy,
-    input int           credit,
-    input logic         out_wr_valid,
-    input logic         out_wr_ready,
-    input logic [  1:0] ctx_busy,
-    input logic         ctx_next
+    input logic                    issue_weights,
+    input logic                    load_busy,
+    input int                      credit,
+    input logic                    out_wr_valid,
+    input logic                    out_wr_ready,
+    input logic [             1:0] ctx_busy,
+    input logic                    ctx_next
 );
+
+  `include "nkr_defs.vh"
+  `include "nkr_build.vh"
 
   localparam int OUT_DEPTH = 16;
 
@@ -150,6 +163,43 @@ module nkr_dl_chk #(
   a_no_beat_lost :
   assert property (@(posedge clk) disable iff (checks_off) in_flight >= 0 && in_flight <= 6);
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic       symbol_open;
+  logic       bound_seen;
+  logic [4:0] bound_k;
+  int         frame_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      symbol_open <= 1'b0;
+      bound_seen  <= 1'b0;
+      bound_k     <= '0;
+      frame_beat  <= 0;
+    end else begin
+      if (dl_in_tvalid && dl_in_tready) symbol_open <= !dl_in_tlast;
+      if (wst_pin_bind_done && wst_pin_bind_ok) begin
+        bound_seen <= 1'b1;
+        bound_k    <= wst_pin_bind_snap[NKR_SNAP_K_LSB+:5];
+      end
+      if (lnk_up_dl_valid && dl_up_dl_ready) frame_beat <= lnk_up_dl_last ? 0 : frame_beat + 1;
+    end
+  end
+
+  // A pilot of another K completes while a bound symbol still takes REs
+  c_layer_change :
+  cover property (@(posedge clk) disable iff (checks_off)
+      symbol_open && bound_seen && ing_pil_valid && ing_pil_last
+      && ing_pil_snap[NKR_SNAP_K_LSB+:5] != bound_k);
+
+  c_antenna_sat :
+  cover property (@(posedge clk) disable iff (checks_off) dl_sat_inc != '0);
+
+  c_short_frame :
+  cover property (@(posedge clk) disable iff (checks_off)
+      lnk_up_dl_valid && dl_up_dl_ready && lnk_up_dl_last && frame_beat < 2);
+
 endmodule
 
 bind nkr_dl nkr_dl_chk #(
@@ -162,17 +212,26 @@ bind nkr_dl nkr_dl_chk #(
     .cfg_root            (cfg_root),
     .dl_in_tvalid        (dl_in_tvalid),
     .dl_in_tready        (dl_in_tready),
+    .dl_in_tlast         (dl_in_tlast),
     .dl_out_tvalid       (dl_out_tvalid),
     .dl_out_tready       (dl_out_tready),
     .dl_out_tdata        (dl_out_tdata),
     .dl_out_tuser        (dl_out_tuser),
     .dl_out_tlast        (dl_out_tlast),
-    .dl_up_dl_ready        (dl_up_dl_ready),
+    .lnk_up_dl_valid     (lnk_up_dl_valid),
+    .lnk_up_dl_last      (lnk_up_dl_last),
+    .dl_up_dl_ready      (dl_up_dl_ready),
     .dl_dn_valid         (dl_dn_valid),
-    .lnk_dn_dl_ready        (lnk_dn_dl_ready),
+    .lnk_dn_dl_ready     (lnk_dn_dl_ready),
     .dl_dn_data          (dl_dn_data),
     .dl_dn_last          (dl_dn_last),
+    .ing_pil_valid       (ing_pil_valid),
+    .ing_pil_last        (ing_pil_last),
+    .ing_pil_snap        (ing_pil_snap),
     .dl_pin_bind_valid   (dl_pin_bind_valid),
+    .wst_pin_bind_done   (wst_pin_bind_done),
+    .wst_pin_bind_ok     (wst_pin_bind_ok),
+    .wst_pin_bind_snap   (wst_pin_bind_snap),
     .dl_pin_unpin_valid  (dl_pin_unpin_valid),
     .dl_pin_release_valid(dl_pin_release_valid),
     .dl_mac_ld_valid     (dl_mac_ld_valid),
@@ -182,6 +241,7 @@ bind nkr_dl nkr_dl_chk #(
     .mac_dl_valid        (mac_dl_valid),
     .seq_cal_req         (seq_cal_req),
     .dl_cal_ack          (dl_cal_ack),
+    .dl_sat_inc          (dl_sat_inc),
     .issue_weights       (u_run.dl_is_weights),
     .load_busy           (u_run.dl_ld_busy_q),
     .credit              (int'(u_run.dl_credit_q)),

@@ -196,6 +196,10 @@ module nkr_ing_chk #(
   c_input_last :
   cover property (@(posedge clk) disable iff (checks_off) ul_in_tvalid && ul_in_tlast);
 
+  c_pilot_slot_end :
+  cover property (@(posedge clk) disable iff (checks_off)
+      ing_pil_valid && ing_pil_last && ing_pil_tag[NKR_TAG_SYM_LSB+:4] == 4'd13);
+
 endmodule
 
 bind nkr_ing nkr_ing_chk #(

@@ -124,6 +124,31 @@ module nkr_inv_chk #(
   a_stall_ends :
   assert property (!en |-> ##[1:4000] en);
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic last_fire_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_fire_q <= 1'b0;
+    end else begin
+      last_fire_q <= out_fire && inv_wgen_last;
+    end
+  end
+
+  c_invalid_tag :
+  cover property (out_fire && out_beat == 0 && out_invalid);
+
+  c_back_to_back :
+  cover property (last_fire_q && out_fire && !out_invalid);
+
+  c_out_held :
+  cover property (inv_wgen_valid && !wgen_inv_ready && out_beat > 0);
+
+  c_input_held :
+  cover property (gram_inv_valid && !inv_gram_ready);
+
 endmodule
 
 bind nkr_inv nkr_inv_chk #(

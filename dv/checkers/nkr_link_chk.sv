@@ -27,7 +27,9 @@ module nkr_link_chk (
     input logic       tx_busy,
     input logic       rx_valid,
     input logic       rx_ctrl,
-    input logic       rx_write
+    input logic       rx_write,
+    input logic       replay,
+    input logic       slot_start
 );
 
   localparam int CREDITS = 16;
@@ -163,6 +165,28 @@ module nkr_link_chk (
   c_flush_up :
   cover property (flush && state == 2'd3);
 
+  // Frames sent before the last slot start and not yet acknowledged
+  logic       before_open_q;
+  logic [7:0] boundary_q;
+  logic [7:0] before_left;
+
+  assign before_left = boundary_q - base_seq;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      before_open_q <= 1'b0;
+      boundary_q    <= '0;
+    end else if (slot_start && outstanding != 8'd0) begin
+      before_open_q <= 1'b1;
+      boundary_q    <= next_seq;
+    end else if (before_left == 8'd0 || int'(before_left) > WINDOW) begin
+      before_open_q <= 1'b0;
+    end
+  end
+
+  c_replay_across_slot :
+  cover property (before_open_q && replay);
+
 endmodule
 
 bind nkr_link_port nkr_link_chk u_link_chk (
@@ -190,5 +214,13 @@ bind nkr_link_port nkr_link_chk u_link_chk (
     .tx_busy   (tx_busy),
     .rx_valid  (rx_valid),
     .rx_ctrl   (rx_ctrl),
-    .rx_write  (wr_en)
+    .rx_write  (wr_en),
+    .replay    (replay),
+`ifdef NKR_TOP_BINDS
+    // Upward reference to the chip that holds this port
+    .slot_start(nkr_top.ing_slot_start)
+`else
+    .slot_start(1'b0)
+`endif
 );
+

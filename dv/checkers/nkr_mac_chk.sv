@@ -246,6 +246,42 @@ module nkr_mac_chk #(
   a_precode_per_beat :
   assert property (@(posedge clk) disable iff (checks_off) dl_count >= 0);
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic ul_load_busy;
+  logic dl_load_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ul_load_busy <= 1'b0;
+      dl_load_busy <= 1'b0;
+    end else begin
+      if (mac_wgen_ld_valid && wgen_mac_ld_ready) ul_load_busy <= 1'b1;
+      else if (wgen_mac_ld_done) ul_load_busy <= 1'b0;
+      if (mac_wgen_dl_valid && wgen_mac_dl_ready) dl_load_busy <= 1'b1;
+      else if (wgen_mac_dl_done) dl_load_busy <= 1'b0;
+    end
+  end
+
+  // A downlink beat with its set loaded waits while an estimate row is taken
+  c_wgen_over_dl :
+  cover property (@(posedge clk) disable iff (checks_off)
+      wgen_mac_row_valid && mac_wgen_row_ready && dl_mac_valid && !mac_dl_ready
+      && !dl_mac_zero && dl_own[dl_mac_set] && (dl_mac_set ? set1_state : set0_state) == SET_READY);
+
+  // mac_dat_ready is low only while the look-ahead buffer is full
+  c_load_buffer_full :
+  cover property (@(posedge clk) disable iff (checks_off)
+      mac_wgen_ld_valid && ing_dat_valid && !mac_dat_ready);
+
+  c_both_loads :
+  cover property (@(posedge clk) disable iff (checks_off)
+      (mac_wgen_ld_valid || ul_load_busy) && (mac_wgen_dl_valid || dl_load_busy));
+
+  c_dl_set_lost :
+  cover property (@(posedge clk) disable iff (checks_off) mac_dl_lost);
+
 endmodule
 
 bind nkr_mac nkr_mac_chk #(

@@ -68,7 +68,8 @@ module nkr_wgen_chk #(
     input logic                  quad_push,
     input logic                  quad_room,
     input logic                  wb_push,
-    input logic                  wb_room
+    input logic                  wb_room,
+    input logic                  frame_cut
 );
 
   localparam int QUADS = NKR_ANTENNAS / 4;
@@ -294,6 +295,30 @@ module nkr_wgen_chk #(
   a_load_balance :
   assert property (@(posedge clk) disable iff (checks_off) load_ok);
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic last_taken_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_taken_q <= 1'b0;
+    end else begin
+      last_taken_q <= inv_wgen_valid && wgen_inv_ready && inv_wgen_last;
+    end
+  end
+
+  c_invalid_tag :
+  cover property (@(posedge clk) disable iff (checks_off)
+      inv_wgen_valid && wgen_inv_ready && !in_body && inv_wgen_last && inv_wgen_data[BF_INVALID]);
+
+  c_frame_cut :
+  cover property (@(posedge clk) disable iff (checks_off) frame_cut);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (checks_off)
+      last_taken_q && inv_wgen_valid && wgen_inv_ready && !inv_wgen_data[BF_INVALID]);
+
 endmodule
 
 bind nkr_wgen nkr_wgen_chk #(
@@ -366,5 +391,6 @@ bind nkr_wgen nkr_wgen_chk #(
     .quad_push            (wst_wgen_rd_valid),
     .quad_room            (u_row.wgen_qbuf_wr_ready),
     .wb_push              (u_wb.wgen_quad_push),
-    .wb_room              (u_wb.wgen_wb_wr_ready)
+    .wb_room              (u_wb.wgen_wb_wr_ready),
+    .frame_cut            (u_in.wgen_in_short || u_in.wgen_in_long)
 );
