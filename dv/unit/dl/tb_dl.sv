@@ -1010,15 +1010,21 @@ module tb_dl
     repeat (n) @(posedge clk);
   endtask
 
+  // Every later phase would wait out its own limit behind a stuck one, so the
+  // run ends at the first phase that does not drain
+  task automatic drain_failed(string phase, int to_send);
+    error($sformatf("%s did not drain: %0d to send, %0d due", phase, to_send, exp_q.size()));
+    $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  endtask
+
   task automatic wait_drain(int limit, string phase);
     int n = 0;
     while ((send_q.size() != 0 || exp_q.size() != 0 || ul_pending > 0) && n < limit) begin
       @(posedge clk);
       n++;
     end
-    if (n >= limit)
-      error($sformatf("%s did not drain: %0d to send, %0d due", phase, send_q.size(),
-                      exp_q.size()));
+    if (n >= limit) drain_failed(phase, send_q.size());
     wait_cycles(20);
   endtask
 
@@ -1244,7 +1250,14 @@ module tb_dl
       lnk_q.push_back(dn_q[k]);
     end
     push_bad_frame(1'b0);
-    while ((lnk_q.size() != 0 || exp_q.size() != 0) && cyc < 1_900_000) @(posedge clk);
+    begin
+      automatic int n = 0;
+      while ((lnk_q.size() != 0 || exp_q.size() != 0) && n < 100000) begin
+        @(posedge clk);
+        n++;
+      end
+      if (n >= 100000) drain_failed("off the root", lnk_q.size());
+    end
     wait_cycles(20);
     if (frames_in != frame_res.size())
       error($sformatf("%0d of %0d frames taken off the root", frames_in, frame_res.size()));
@@ -1351,8 +1364,8 @@ module tb_dl
     // ------------------------------------------------------------------------
     // Summary
     // ------------------------------------------------------------------------
-    $display("total: %0d REs checked, %0d counted in, %0d counted out", res_checked, counted_in,
-             counted_out);
+    $display("total: %0d REs checked, %0d counted in, %0d counted out, %0d cycles", res_checked,
+             counted_in, counted_out, cyc);
     if (counted_in != counted_out) error("DL_RE_IN and DL_RE_OUT differ after draining");
     $display("held: at most %0d REs accepted and not output (bound %0d), %0d clamped layer symbols",
              held_max, HELD_MAX, v_clamps);
@@ -1363,8 +1376,9 @@ module tb_dl
     $finish;
   end
 
+  // About six times the longest passing run (9,010 cycles at 64 antennas)
   always @(posedge clk) begin
-    if (cyc > 2_000_000) begin
+    if (cyc > 60_000) begin
       $display("FAIL %s: watchdog", test_name);
       $finish;
     end
