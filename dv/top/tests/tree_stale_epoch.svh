@@ -15,12 +15,15 @@
 // and the leaf the inverse frame (dst of its old epoch), and each must raise
 // STALE_EPOCH and count it once. Slot 1 must equal the model.
 
+// A one-chip build has no leaf to drive these.
 event        stale_epoch_capture;
 event        stale_epoch_inject;
+/* verilator lint_off UNDRIVEN */
 int unsigned stale_epoch_beats   [2];
 bit [255:0]  stale_epoch_header  [2];
 bit [15:0]   stale_epoch_session [2];
 longint      stale_epoch_injected[2];
+/* verilator lint_on UNDRIVEN */
 
 for (genvar c = 1; c < CHIPS; c++) begin : g_stale_epoch
   if (c == CHIPS - 1) begin : g_leaf
