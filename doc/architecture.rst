@@ -409,9 +409,14 @@ when the entry's timer runs out, cuts the frame being sent. Its next beat
 carries last, so the frame is shorter than a Gram frame and the parent's gram
 (or inv at the root) drops it as a bad frame. The cut raises CHILD_TO, and
 the parent's own timer then closes the bundle INCOMPLETE, or inv marks it
-invalid. A frame whose bundle is not newer than the last one sent is stale
-and is dropped, raising and counting STALE. The included sums are added
-modulo 2^44.
+invalid. A child's frame is cut in this way by a line outage longer than
+CFG_CTO between two link frames of one Gram packet, which needs eight or more
+layers (a packet of 16 beats or more), or by a session flush of the child port
+while gram reads the packet. At four layers a Gram packet is one link frame,
+so a line fault gives a replay or a child timeout and never a cut packet. A
+frame whose bundle is not newer than the last one sent is stale and is
+dropped, raising and counting STALE. The included sums are added modulo
+2^44.
 
 4.6 inv
 -------

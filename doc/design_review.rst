@@ -99,12 +99,14 @@ The findings and their resolutions are listed below.
      - gram unit test with late children; make test-tree_quad (four
        16-antenna chips at one RE every four cycles, every bundle valid,
        weights within 2 us); make accept runs tree_quad_full (four 64-antenna
-       chips over 273 PRBs): no Gram is lost, but the weights were ready up
-       to 1,112 cycles after the last pilot RE on the deepest leaf against
-       983, so that run fails (known issue). Gram frames are now streamed
-       through the merge, and the gram unit test covers a child frame cut
-       while it is streamed (scenarios B9 and B11); tree_quad_full has not
-       been run since.
+       chips over 273 PRBs): no Gram is lost and every output is exact, but
+       the weights of the deepest leaf were ready up to 996 cycles after the
+       last pilot RE against 983 with Gram frames streamed through the merge
+       (1,112 before), so that run fails (known issue). The gram unit test
+       covers a child frame cut while it is streamed (scenarios B9 and B11),
+       and make test-tree_cut_gram (a16_l8_c4) cuts the leaf's Gram packet
+       after its first link frame: the bundle is invalid on every chip and
+       the next slot exact.
    * - R-09
      - A new pilot overwrote weights that a DL symbol still needed, so its
        remaining REs were zeroed depending on timing.
@@ -127,7 +129,8 @@ The findings and their resolutions are listed below.
        make test-tree_drop (the deepest leaf of a two-chip and of a
        four-chip tree misses a pilot; its parent raises CHILD_TO, every
        chip but the leaf counts the slot's bundles bad, the slot's REs leave
-       the root as zeros with INVALID, and the next slot is exact).
+       the root as zeros with INVALID, and the next slot is exact); make
+       test-tree_cut_gram (a line cut beyond CFG_CTO).
    * - R-11
      - With two identical users in MMSE mode one exponent per bundle left
        the healthy layers about 2 significant bits.
@@ -149,7 +152,8 @@ The findings and their resolutions are listed below.
        through a data burst; the parent raises LINK_DOWN, the links come up
        in a new epoch within about 1,300 cycles of the ROLE write, the
        slot's later REs leave as zeros with MERGE_TO and the next two slots
-       are exact).
+       are exact); make test-tree_stale_epoch (frames of the old session
+       dropped with STALE_EPOCH on both ends).
    * - R-13
      - The four-chip budget had 83 cycles of slack with inv at 100 % load,
        so one replay made every later bundle late.
@@ -158,7 +162,8 @@ The findings and their resolutions are listed below.
        error-free links and the CRC test reports the worst weight latency.
      - inv unit throughput test; make test-link (replay cost at line
        rate); make test-tree_crc (two and four chips with bit errors on every
-       line, outputs bit-exact, worst weight-ready time reported); make
+       line, outputs bit-exact, worst weight-ready time 714 cycles and RE
+       latency 506 cycles under 77 CRC errors and 16 replays); make
        test-tree_crc_slot (the deepest leaf's detector frames fail their CRC
        for about 9,000 cycles across a slot boundary at full carrier,
        outputs bit-exact, worst weight-ready time and RE latency under

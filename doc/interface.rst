@@ -30,6 +30,12 @@ NKR_PRBS          273      1 to 273
 
 ``NKR_BEATS = NKR_ANTENNAS / 16`` beats carry one RE.
 
+Every combination of these values is a legal build. K must not exceed the
+antennas of the whole tree, because the Gram matrix is then singular. The
+accuracy figures of the requirements hold up to a Gram condition number of
+30 dB, which a 16 by 16 Rayleigh channel (one 16-antenna chip at K = 16)
+usually exceeds.
+
 3. Ports
 ========
 

@@ -18,12 +18,6 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-use case 2 leakage on four full-size chips  ``tree_dl_leakage_full`` (accept suite)
-                                            is written but has not been run, because
-                                            its build (a64_l16_c4) did not finish in
-                                            the time available; leakage is measured
-                                            on one 64-antenna chip and on two and
-                                            four 16-antenna chips (README)
 make synth on the full design               run unit by unit; mac and gram only at
                                             reduced layer counts, link and dl not
                                             synthesized, and che and inv as listed
@@ -41,28 +35,34 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-tree_quad_full (accept suite), weights    weights of four 64-antenna chips at full
-within 2 us on four full-size chips       carrier were ready up to 1,112 cycles
+tree_quad_full (accept suite), weights    the weights of four 64-antenna chips at
+within 2 us on four full-size chips       full carrier were ready up to 996 cycles
                                           after the last pilot RE on the deepest
                                           leaf against 983 (``make
-                                          test-tree_quad_full``), so that leaf
-                                          times bundles out under CFG_BTO 983;
-                                          inverse and Gram frames are 55 and 56
-                                          beats against the 23 and 51 of the
-                                          architecture budget (section 7), and
-                                          every hop stores a frame before
-                                          forwarding it; Gram frames are now
-                                          streamed through the merge (about 56
-                                          cycles a merge), but the run has not
-                                          been repeated since, and an estimate puts
-                                          the deepest leaf near 990 cycles;
-                                          shorter inverse frames (the upper
-                                          triangle of mu) and forwarding the
-                                          inverse without waiting for the local
-                                          weight generation would close the rest
-dl_leakage_full (accept suite)            -45.3 dB on the RTL before the second
-                                          downlink weight set and the clamp rule;
-                                          not run since
+                                          test-tree_quad_full``), with every
+                                          output exact and no BUNDLE_TO; the
+                                          figure is high by up to the poll
+                                          interval of 49 cycles, and the test
+                                          fails on it; three changes were tried
+                                          (streaming Gram frames through the
+                                          merge brought 1,112 cycles to 996, a
+                                          frame buffer in front of wgen gained
+                                          nothing and was not kept); inverse
+                                          frames are 55 beats against the 23 of
+                                          the architecture budget (section 7)
+                                          and every hop stores a frame before
+                                          forwarding it; sending only the upper
+                                          triangle of mu is not a packing
+                                          change, because mu carries row and
+                                          column exponents and is not Hermitian
+tree_sweep (accept suite)                 19 of its 22 points have not been run,
+                                          because their builds did not finish in
+                                          the time available: a16_l16_c1,
+                                          a32_l8_c1, a32_l16_c1, a64_l4_c1,
+                                          a64_l8_c1, a16_l8_c2, a16_l16_c2,
+                                          a32_l4_c2, a32_l16_c2, a64_l4_c2,
+                                          a64_l8_c2 and every four-chip point
+                                          but a16_l4_c4
 timing of che at 2,035 ps                 ``make synth-che`` failed by up to 284 ps
                                           at 3,925 end points before the estimate,
                                           residual and accumulator stages were
@@ -88,7 +88,14 @@ timing of mac at 16 layers                not run (past 12 GB at 4 layers); at 2
 timing of gram at 16 layers               not run; 8 layers met 2,035 ps with
                                           634 ps to spare, before Gram frames were
                                           streamed through the merge
-timing of link and dl                     not synthesized
+timing of dl                              ``make synth SYNTH_UNITS=dl`` failed by
+                                          459 ps at 771 end points, in the
+                                          calibration multiply and the rounded
+                                          complex sum of its output stage, each
+                                          alone in its stage and mapped with
+                                          rippled carries as in che; its event
+                                          outputs have since been registered,
+                                          and dl has not been synthesized since
 coverage floors                           below the floors on this release's RTL
                                           (runs of a16_l4_c1 and one of
                                           a16_l4_c2): seq branch 89.0 %, common
@@ -114,8 +121,11 @@ are not fixed in this release.
   frame being sent end short, so the parent drops it as a bad frame and its
   timer then closes the bundle INCOMPLETE (inv marks it invalid at the root).
   Before streaming, the middle chip sent such a bundle INCOMPLETE at once. The
-  gram unit test covers both cases (scenarios B9 and B11), no top-level test
-  does.
+  gram unit test covers both cases (scenarios B9 and B11). ``tree_cut_gram``
+  reaches the path at the top level on a16_l8_c4 only, because at four layers
+  a Gram packet is one link frame, and it checks the outcome at the ports
+  without seeing the cut itself. A line cut of 300 cycles delays those
+  weights to about 1,200 cycles through the 512-cycle replay timer.
 * At 128 antennas the corners scenario (136 one-PRB bundles at K = 12) ends
   with bundles 101 to 135 invalid under the default bundle timeout, because
   gram and wgen take twice as long a bundle. Software must raise CFG_BTO for
@@ -130,15 +140,12 @@ are not fixed in this release.
 * The design's D (Hermitian, G D bound) is checked in the model on every
   bundle. The ports do not expose it, so the top-level tests check it only
   through the bit-exact outputs.
-* STALE_EPOCH (ERR bit 24, counter 16) stays zero on one chip, and no
-  top-level test raises it.
-* The inv, wgen, mac and dl checkers hold no cover points, and the corner
-  cases of the requirements (odd final bundle, layer change during a downlink
-  slot, replay across a slot boundary, all-zero antenna, pilot at the end of a
-  slot) are reached by tests but have no cover property.
-* Mutant M31 (dl) is killed only at the end of its unit test run, after the
-  failed drain is logged, so on a loaded machine it comes close to the
-  mutant time limit of 600 s.
+* Coverage shortfalls remain in the cover points of ing and mac (no
+  coverage run fills mac's look-ahead buffer), wst (no NO_SLOT, MISMATCH or
+  five-way wait), gram (no short or stale child Gram frame in a coverage
+  build), post (no alignment buffer overflow) and dl (no short layer frame
+  off the root), and in the lines and branches of common (macro-selection
+  functions that run at elaboration only).
 * The four-chip tree runs of ``tree_drop`` and ``tree_child_reset`` took
   close to or above the 900 s run limit on a machine loaded about 3.5 times
   over its cores; unloaded they take 90 to 315 s of CPU time.

@@ -245,8 +245,24 @@ commit_overlap      a COMMIT write whose APB transfer meets the first beat of it
                     target slot at eight offsets, exactly one of taken and
                     CFG_LATE, registers and every output against the model told
                     that order (a16_l4_c1)
-sweep               MMSE and ZF at K = NKR_LAYERS on the builds a16_l4_c1,
-                    a32_l8_c1 and a64_l8_c1
+sweep               MMSE and ZF at K = NKR_LAYERS over 16 PRBs with 2-PRB
+                    bundles, Rayleigh at a 20 dB and Kronecker at a 30 dB Gram
+                    condition number, the root's output against the model of
+                    the whole array, weight-ready time of every bundle, RE
+                    latency (1.5 us on one chip, 2.5 us on a tree), no input
+                    stall (a16_l4_c1, a16_l4_c4, a32_l8_c2, a64_l16_c1 and
+                    a64_l16_c2)
+tree_sweep          the sweep on the other 22 points of 16, 32 and 64 antennas a
+                    chip, 4, 8 and 16 layers and one, two and four chips (accept
+                    suite)
+corner_cover        the corner cases of the requirements at 16 antennas for the
+                    coverage build: the odd final bundle at the carrier edge
+                    with an all-zero antenna and saturated antennas and
+                    pilot-table reads during the pilot burst, a pilot on symbol
+                    13 and the next slot's data ahead of its own pilot, framing
+                    errors in a data and a pilot symbol, a pilot over unwritten
+                    table entries, an interrupt on FRAMING and PSLVERR on an
+                    unlisted address (a16_l4_c1)
 k_not_multiple      K = 5, 6, 13 and 14 with L = 4, the SINR against the
                     double-precision path and the mean reported noise against the
                     generator's noise variance (bias within 0.25 dB)
@@ -311,6 +327,20 @@ tree_child_reset    core reset of a non-root chip (the middle chip or a leaf of
                     slot zeros with MERGE_TO, the parent's LINK_DOWN, ROLE and
                     pilot table rewritten, links up in a new epoch, the next two
                     slots exact
+tree_cut_gram       the deepest leaf's upward line cut inside its first Gram
+                    packet of a slot for 300 cycles (the short unit dropped as a
+                    CRC error and replayed in time, every output exact) or 6,000
+                    cycles (CHILD_TO on the middle chip and the root, the slot's
+                    bundles bad on every chip, its REs zeros with INVALID, late
+                    Gram frames STALE), the next slot exact; at eight layers
+                    (a16_l8_c4) the cut falls in the packet's second link frame,
+                    after the middle chip holds the tag (a16_l4_c4 and
+                    a16_l8_c4)
+tree_stale_epoch    a detector and an inverse frame of the deepest leaf, kept by
+                    the SerDes model and put back on the lines after the leaf's
+                    parent enable is cleared and set, raise STALE_EPOCH on the
+                    leaf and its parent (counter 16 at 1 on each, 0 elsewhere),
+                    the next slot exact (a16_l4_c2 and a16_l4_c4)
 tree_dl             downlink layer symbols at the root after a pilot, every beat
                     of every chip equal to the model of the whole array
                     (a64_l16_c2 and a128_l16_c1 give the same bits, a16_l4_c4),
@@ -476,9 +506,6 @@ twin_users      2 of 2  64         not timed   -73.2      0.000     0
 resets          3 of 3  64         not timed   -88.7      0.000     0
 backpressure    2 of 2  see below  not timed   -89.1      0.000     0
 regs            3 of 3  64         not timed   -85.8      0.001     0
-sweep, a16_l4   1 of 1  48         not timed   -85.5      0.002     0
-sweep, a32_l8   1 of 1  53         not timed   -84.0      0.000     0
-sweep, a64_l8   1 of 1  64         not timed   -88.0      0.000     0
 k_not_multiple  2 of 2  64         not timed   -81.2      0.000     0
 generations     2 of 2  64         599         -88.8      0.000     0
 pilot_unset     3 of 3  64         not timed   -89.8      0.000     0
@@ -515,10 +542,7 @@ interface datasheet at every ``pclk``.
 
 The downlink tests were run through ``make test-<test>`` on each of their
 builds and seeds, and every run passed with every downlink beat equal bit for
-bit to the downlink model. dl_leakage_full (accept suite) was run on the RTL
-before the second weight set and the clamp rule of the architecture document
-(section 3.8) and has not been run since, and tree_dl_leakage_full has not
-been run. The figures are listed below.
+bit to the downlink model. The figures are listed below.
 
 ================  ======  ==============================================
 test              runs    figure
@@ -526,8 +550,7 @@ test              runs    figure
 ================  ======  ==============================================
 dl_bits           4 of 4  551 REs a run, 35 of them zeroed by rule
 dl_leakage        1 of 1  leakage -50.3 dB, worst of four conditions
-dl_leakage_full   1 of 1  leakage -45.3 dB, worst of ten conditions
-                          (earlier RTL, see above)
+dl_leakage_full   1 of 1  leakage -44.1 dB, worst of ten conditions
 dl_layer_change   4 of 4  no RE zeroed
 dl_bundle_change  4 of 4  no RE zeroed, also with the output held
 dl_overlap        2 of 2  weight ready 612 cycles, no input stall
@@ -535,14 +558,17 @@ dl_calib          2 of 2  held beat taken with the ROLE write, 38 REs
                           taken with the output held at 16 antennas and
                           26 at 64 (the bound)
 tree_dl_leakage   2 of 2  leakage -62.0 dB on two chips and -61.4 dB on
-                          four, worst of four conditions at K = 4
+                          four, worst of four conditions at K = 4;
+                          tree_dl_leakage_full (1 of 1) -52.5 dB on four
+                          64-antenna chips, worst of ten conditions over
+                          273 PRBs
 ================  ======  ==============================================
 
 The leakage target is below -40 dB of the desired layer. In dl_leakage_full
 the worst case is ZF on a Kronecker channel at a 30 dB condition number and
--42 dBFS (-45.3 dB, mean -55.5 dB over the 136 bundles). The worst MMSE
-slot, a Rayleigh channel at the same condition number and level, gives -47.6
-dB. The DL_LEAKAGE line of the test prints the figure. Layer symbols are
+-42 dBFS (-44.1 dB, mean -55.5 dB over the 136 bundles). The worst MMSE
+slot, a Rayleigh channel at the same condition number and level, gives -46.1
+dB. On four 64-antenna chips the worst slot is the MMSE one (-52.5 dB). The DL_LEAKAGE line of the test prints the figure. Layer symbols are
 64QAM at -12 dBFS a layer.
 
 The downlink throughput measured by dl_overlap is given in the following
@@ -591,10 +617,16 @@ tree_identity     a128_l16_c1  1 of 1  88         741         exact
 tree_order        a16_l4_c2    2 of 2  164        414         exact
 tree_order        a16_l4_c4    2 of 2  280        583         exact
 tree_quad         a16_l4_c4    2 of 2  280        553         exact
-tree_crc          a16_l4_c2    2 of 2  267        514         exact
-tree_crc          a16_l4_c4    2 of 2  531        829         exact
-tree_crc_slot     a16_l4_c2    1 of 1  7,830      2,520       exact
-tree_crc_slot     a16_l4_c4    1 of 1  8,358      2,589       exact
+tree_crc          a16_l4_c2    2 of 2  267        499         exact
+tree_crc          a16_l4_c4    2 of 2  506        714         exact
+tree_crc_slot     a16_l4_c2    1 of 1  7,830      2,497       exact
+tree_crc_slot     a16_l4_c4    1 of 1  8,358      2,566       exact
+tree_cut_gram     a16_l4_c4    2 of 2  280        1,174       exact, cut slot
+                                                              invalid (seed 2)
+tree_cut_gram     a16_l8_c4    2 of 2  279        1,246       exact, cut slot
+                                                              invalid (seed 2)
+tree_stale_epoch  a16_l4_c2    1 of 1  164        389         exact
+tree_stale_epoch  a16_l4_c4    1 of 1  280        536         exact
 tree_drop         a16_l4_c2    2 of 2  164        413         exact
 tree_drop         a16_l4_c4    2 of 2  280        583         exact
 tree_child_reset  a16_l4_c2    2 of 2  4,139      413         exact
@@ -604,16 +636,25 @@ tree_drop_data    a16_l4_c4    2 of 2  849        583         exact, 96 STALE
 tree_dl           a64_l16_c2   1 of 1  185        839         every DL beat
 tree_dl           a128_l16_c1  1 of 1  88         741         every DL beat
 tree_dl           a16_l4_c4    1 of 1  280        583         every DL beat
-tree_quad_full    a64_l16_c4   0 of 1  304        1,112       leaf bundles
-                                                              time out
+tree_quad_full    a64_l16_c4   0 of 1  304        996         exact, weight
+                                                              deadline missed
 ================  ===========  ======  =========  ==========  =================
 
-The tree_quad row was measured after children's Gram frames were streamed
-through the merge (architecture document, section 4.5), which brought its
-worst weight-ready time from 583 to 553 cycles. One run of tree_crc on
-a16_l4_c4 after that change gave 553 cycles and an RE latency of 413. The
-other rows, tree_quad_full included, are from the RTL before that change. In
-tree_drop_data every run counted the 96 stale partials in counter 7.
+The rows of tree_quad, tree_crc, tree_crc_slot, tree_cut_gram,
+tree_stale_epoch and tree_quad_full were measured after children's Gram
+frames were streamed through the merge (architecture document, section 4.5),
+which brought the worst weight-ready time of tree_quad from 583 to 553
+cycles. The other rows are from the RTL before that change. In
+tree_drop_data every run counted the 96 stale partials in counter 7. The
+worst tree_crc run (a16_l4_c4, seed 2) had 77 CRC errors and 16 replays. In
+tree_cut_gram a cut of 300 cycles is replayed after the 512-cycle replay
+timer, which makes those bundles late, and a cut of 6,000 cycles also raises
+BUNDLE_TO on every chip, because CFG_BTO runs out before the root's invalid
+inverse frame arrives. The test checks the outcome at the ports and cannot
+see whether the middle chip had started streaming the cut packet. In
+tree_stale_epoch the parent dropped the kept detector frame for its old
+source epoch and the leaf dropped the kept inverse frame for its old
+destination epoch, with no CRC error.
 
 The two-chip 128-antenna tree and the 128-antenna chip gave the same uplink
 digest (7cd86aeede4aa3bd in tree_identity) and every downlink beat of both
@@ -628,17 +669,55 @@ its reset. Of the REs of the burst before the reset, 14 to 38 of 48 left as
 zeros with MERGE_TO, and all 144 REs after it did.
 
 tree_quad_full (four 64-antenna chips, 256 antennas, 273 PRBs, pilot and 11
-data symbols in each of two slots, CFG_BTO 983 cycles) ran to its end in
-600 s. Chips 0 to 2 counted all 272 bundles valid, while the deepest leaf
-(chip 3) counted 111 valid and 161 timed out, so 42,636 of 72,072 output REs
-left as zeros with INVALID. The other REs were exact and left within 304
-cycles (618 ns) of their last input beat, against the 2.5 us target. The
-same run with CFG_BTO at 30,000 cycles (``+bto=30000``, a diagnosis only)
-gave every RE exact (output error -67.1 dB, SINR error 0.000 dB) and worst
-weight-ready times of 920, 1,020, 1,018 and 1,112 cycles on chips 0 to 3,
-so the 2 us (983-cycle) target is missed by the chips below the root. With
-CFG_BTO at 983 those times fall in the window of the interface datasheet
-(section 6.7) in which a timeout is allowed.
+data symbols in each of two slots, CFG_BTO 983 cycles) gave every output RE
+exact (output error -67.1 dB, SINR error 0.000 dB, 72,072 REs), no input
+stall and an RE latency of at most 304 cycles (618 ns) against 2.5 us. No
+chip raised BUNDLE_TO. The worst weight-ready times were 808, 904, 905 and
+996 cycles on chips 0 to 3, so the deepest leaf misses the 2 us (983-cycle)
+target by up to 13 cycles. These figures are high by up to the poll interval
+of 49 cycles, so the miss is not certain, but the test fails on the polled
+figure. The bundle timer does not settle it, because the interface datasheet
+(section 6.7) lets a bundle ready up to NKR_WST_SLOTS + 4 cycles after
+CFG_BTO be valid. On the RTL before the streamed Gram merge the same run gave
+1,112 cycles on the deepest leaf, and 161 of its bundles timed out.
+tree_dl_leakage_full on the same build gave 807, 903, 905 and 998 cycles.
+A frame buffer in front of wgen, so that a middle chip forwards the inverse
+without waiting for its own weight generation, was tried and left the
+figures of tree_quad and tree_quad_full unchanged (553 and 996 cycles), so
+it was not kept.
+
+5.7 Sweep results
+-----------------
+
+The sweep covers 27 points, every combination of 16, 32 and 64 antennas a
+chip, 4, 8 and 16 layers and one, two and four chips. Every point is a legal
+build of the interface datasheet (section 2). Five points run in CI (sweep)
+and the other 22 in the accept suite (tree_sweep). The channels are shaped to
+the stated Gram condition numbers, because an unshaped 16 by 16 Rayleigh
+channel (a16_l16_c1) is usually far above the 30 dB that the accuracy target
+assumes. Each point below was run on seed 1 with ``make test-sweep`` or
+``make test-tree_sweep`` and passed with every root output bit equal to the
+model of the whole array and no input stall. The latency target is 737
+cycles (1.5 us) on one chip and 1,229 cycles (2.5 us) on a tree.
+
+==========  ======  =========  ==========  ========  ==========  =========
+point       suite   error, dB  SINR error  weight    RE latency  result
+                               dB          ready,    cycles
+                                           cycles
+==========  ======  =========  ==========  ========  ==========  =========
+a16_l4_c1   CI      -64.3      0.013       243       48          pass
+a16_l8_c1   accept  -64.3      0.015       314       48          pass
+a32_l4_c1   accept  -66.9      0.013       266       53          pass
+a64_l16_c1  CI      -63.2      0.002       599       64          pass
+a16_l4_c2   accept  -66.9      0.013       386       164         pass
+a32_l8_c2   CI      -66.9      0.009       528       165         pass
+a64_l16_c2  CI      -65.6      0.000       790       185         pass
+a16_l4_c4   CI      -66.7      0.014       556       280         pass
+==========  ======  =========  ==========  ========  ==========  =========
+
+a16_l4_c2 and a32_l4_c1 gave the same output digest, as the exact partial
+sums require. The other 19 accept points have not been run (known issues
+list, section 3).
 
 6. Open questions
 =================
@@ -696,9 +775,12 @@ twin_users test runs at 40 dB SNR.
 7.1 Targets
 -----------
 
-``.ci/run`` runs the make targets below in this order on a clean clone, each
-under ``make -k -j`` with one job a core, and prints the time of each. A tool
-that is not on PATH stops the run before the first target.
+``.ci/run`` runs ``make -k -j ci`` on a clean clone with one job a core, and
+prints its time and the CPU time of its jobs. ``make ci`` makes the targets
+below in one make, so that the short jobs of one target fill the cores that
+the long runs of another leave idle, and the unit runs shared by ``test`` and
+``mutants`` run once. A tool that is not on PATH stops the run before the
+first target.
 
 ===========  =================================================================
 target       content
@@ -713,9 +795,11 @@ formal-ci    the proofs of ``formal/ci`` (section 7.3)
 ===========  =================================================================
 
 Every bound checker runs in every build of ``test`` and ``coverage``. make
-starts the runs, and the builds they need, in a fixed order with the longest
-first (``SLOW_TESTS`` and ``SLOW_BUILDS`` in the Makefile), so that short runs
-fill the end. Unit builds are compiled at -O0, because most unit tests run
+starts the proofs first, then the runs and the builds they need in a fixed
+order with the longest first (``SLOW_TESTS`` and ``SLOW_BUILDS`` in the
+Makefile), then the coverage runs, so that short runs fill the end. Each
+mutant waits for the unmutated build of its unit, so that ccache serves the
+C++ files that the mutation leaves unchanged. Unit builds are compiled at -O0, because most unit tests run
 for seconds while their full-size builds compile for minutes. The link unit
 test and the design in the top-level builds stay at Verilator's -Os, because
 their runs take minutes. The top-level testbench's own files are compiled at
@@ -728,7 +812,7 @@ with this split and 24 s with the whole build at -Os.
 7.2 Coverage
 ------------
 
-``make coverage`` builds ``tb_top`` with ``--coverage`` for a16_l4_c1 and
+``make coverage`` builds ``tb_top`` with ``--coverage-line --coverage-user`` for a16_l4_c1 and
 a16_l4_c2 and runs every ``ci`` run of these two builds on them. Every unit is
 placed in both builds, and the tree port is in use only in the two-chip
 build. The data of the runs is merged with ``verilator_coverage`` and
@@ -738,8 +822,9 @@ points come from ``rtl/``, cover points from the cover properties of the
 bound checkers. A missing data file, a failed run or a unit without points
 fails the target.
 
-The floors below are those of the requirements. Toggle coverage is listed
-with no floor.
+The floors below are those of the requirements. Toggle, expression and FSM
+coverage are not collected, because they have no floor and made each
+coverage run about five times slower.
 
 ==========  =======  ==================================================
 kind        floor    exclusions

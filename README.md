@@ -51,7 +51,7 @@ The state of each part is given below. What does not yet work is listed in
 | --- | --- |
 | ing, che, wst, gram, inv, wgen, mac, post, seq, link, dl | built, unit tests pass (`make test`) |
 | one-chip uplink | every top-level test passes bit for bit against the model, at one RE every four cycles |
-| tree of two and four chips | 16-antenna trees of two and four chips and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a child that misses a pilot and a child's core reset; four 64-antenna chips miss the 2 us weight deadline on the deepest leaf (known issue) |
+| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a child's core reset; four 64-antenna chips miss the 2 us weight deadline on the deepest leaf by up to 13 cycles (known issue) |
 | downlink | every beat matches the downlink model on one chip and on trees of two and four chips, at one RE every four cycles with the array free |
 
 ## Documents
@@ -80,8 +80,9 @@ for synthesis.
 | `make lint` | Verilator -Wall and slang on the builds 64/16, 16/4 and 32/8 |
 | `make elab` | Yosys elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test |
-| `make coverage` | line, branch, toggle and cover-point coverage of the one- and two-chip 16-antenna builds against the floors |
+| `make coverage` | line, branch and cover-point coverage of the one- and two-chip 16-antenna builds against the floors |
 | `make formal-ci` | the bounded and inductive proofs of `formal/ci` |
+| `make ci` | every CI target in one make, as `.ci/run` runs it |
 | `make accept` | full-size acceptance runs (outside CI) |
 | `make formal` | SymbiYosys proofs of the link and the weight store (outside CI, about 40 min) |
 | `make model` | Murphi models of the tree port and the weight store (outside CI) |
@@ -114,8 +115,9 @@ requirements.
 | the same at 100 PRBs a point | -54.0 dB, 0.034 dB | below -45 dB, 0.2 dB | `make accept` (accuracy_full) |
 | two 16-antenna chips, weights ready and RE latency | 414 cycles (842 ns), 164 cycles (334 ns) | 2 us, 2.5 us | `make test-tree_pair` |
 | four 16-antenna chips in a tree of depth two, weights ready, RE latency | 553 cycles (1.13 us), 280 cycles (570 ns) | 2 us, 2.5 us | `make test-tree_quad` |
-| four 64-antenna chips over 273 PRBs, weights ready on the deepest leaf | 1,112 cycles (2.26 us), before Gram frames were streamed through the merge | 2 us (known issue) | `make accept` (tree_quad_full) |
-| four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 582 cycles (1.18 us), 531 cycles (1.08 us), outputs bit-exact, before Gram frames were streamed through the merge | reported | `make test-tree_crc` |
+| four 64-antenna chips over 273 PRBs, weights ready on the deepest leaf, RE latency | 996 cycles (2.03 us) by a poll high by up to 49 cycles, 304 cycles (618 ns), every output bit-exact | 2 us (known issue), 2.5 us | `make accept` (tree_quad_full) |
+| four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 714 cycles (1.45 us), 506 cycles (1.03 us), outputs bit-exact | reported | `make test-tree_crc` |
+| sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, 8 of 27 points run | worst error -63.2 dB, SINR error 0.015 dB, weights 790 cycles, latency 64 cycles on one chip and 280 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
 | two 64-antenna chips against one 128-antenna chip | equal digests of every output bit, both bit-exact to the model | bit identity | `make test-tree_identity` |
 | MMSE near-singularity at the reset threshold 64.0 sigma^2, identical-user bundles flagged and use case 1 bundles flagged falsely | 9,840 of 9,840 and 0 of 9,864 | every identical-user bundle | `nkr_model_check mmth` (doc/verification.rst, section 3) |
 | tree port, detector frames at five REs a 16-beat frame over a 49-cycle hop | 0.800 beats a cycle taken, no credit stall | line rate | `make test-link` |
@@ -124,13 +126,15 @@ requirements.
 | downlink throughput with the array free, 64 antennas | 4.00 cycles an RE | 4 cycles | `make test-dl` |
 | downlink throughput during an uplink data burst and a pilot burst, 64 antennas | held, 10.5 cycles an RE, weights of the pilot ready within 612 cycles, no input stall | stated | `make test-dl_overlap` |
 | downlink leakage through a calibrated reciprocal channel, one 64-antenna chip, four conditions over 8 PRBs | -50.3 dB | below -40 dB | `make test-dl_leakage` |
-| the same, ten conditions over 273 PRBs | -45.3 dB (RTL before the second downlink weight set) | below -40 dB | `make accept` (dl_leakage_full) |
+| the same, ten conditions over 273 PRBs | -44.1 dB | below -40 dB | `make accept` (dl_leakage_full) |
 | the same on two and four 16-antenna chips | -62.0 dB, -61.4 dB | below -40 dB | `make test-tree_dl_leakage` |
+| use case 2 on four 64-antenna chips, ten conditions over 273 PRBs | -52.5 dB | below -40 dB | `make accept` (tree_dl_leakage_full) |
 | longest APB transfer out of reset | 66.6 ns | 10 pclk + 24 clk | `make accept` (uc1_full) |
 | complex 18x18 MAC, four-multiply stage, slow corner | 1,412 ps | 2,035 ps | `make synth-probe` |
 
-The use case 2 leakage on four 64-antenna chips is not measured yet
-(`doc/known_issues.rst`).
+The accept runs uc1_full, accuracy_full, dl_leakage_full,
+tree_dl_leakage_full and tree_quad_full were run on this release's RTL,
+before the timing changes to the event outputs of link and dl.
 
 ## Synthesis
 
@@ -151,6 +155,8 @@ Slack is the worst setup slack after gate sizing and before placement.
 | gram | 8 layers (36 complex MACs) | 357,005 | 49,770 | +634 | this release |
 | inv | full size | not finished (through Yosys in 65 minutes, ABC ended after 15 of 17 modules) | | | this release |
 | mac | 2 layers (32 complex MACs) | 426,468 | 57,280 | -39 at two feed-through ports, +100 register to register | before the downlink load request was registered |
+| link | full size | 160,087 | 50,402 | +439 | this release |
+| dl | full size | 395,078 | 53,926 | -459 | before the event outputs were registered |
 
 wst's grants are combinational from the requests, so `syn/nkr.sdc` splits the
 request-to-grant loop through the requesting unit and wst by measured
@@ -162,9 +168,17 @@ been synthesized again. inv gets through Yosys' optimization passes only
 with each elimination step kept as its own module, and its run had not
 ended when this release was made. mac failed only at two handshake ports
 that passed through one gate between two half-period budgets, a path that
-the registered downlink load request has since removed. Hold at the fast
-corner with ideal clocks was between -22 ps (che) and +8 ps on every unit
-run, before any hold repair.
+the registered downlink load request has since removed. dl failed by up to
+459 ps at 771 end points, in the calibration multiply and the rounded complex
+sum of its output stage, each alone in its stage and mapped with rippled
+carries as in che. Its error and count outputs failed the port budget by
+314 ps and have since been registered, and dl has not been synthesized since.
+The port list of `syn/nkr.sdc` now gives half-period budgets to the link and
+dl ports driven through logic and to the nets that the top-level forks
+select. link was run with it, after its dropped-packet report was
+registered, and no other unit was. link and dl were run one at a time with
+`make synth SYNTH_UNITS=link` and `SYNTH_UNITS=dl`. Hold at the fast corner with ideal clocks was between
+-22 ps (che) and +8 ps on every unit run, before any hold repair.
 
 ## Layout
 
