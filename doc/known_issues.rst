@@ -55,13 +55,11 @@ within 2 us on four full-size chips       full carrier were ready up to 996 cycl
                                           triangle of mu is not a packing
                                           change, because mu carries row and
                                           column exponents and is not Hermitian
-tree_sweep (accept suite)                 19 of its 22 points have not been run,
+tree_sweep (accept suite)                 13 of its 22 points have not been run,
                                           because their builds did not finish in
                                           the time available: a16_l16_c1,
                                           a32_l8_c1, a32_l16_c1, a64_l4_c1,
-                                          a64_l8_c1, a16_l8_c2, a16_l16_c2,
-                                          a32_l4_c2, a32_l16_c2, a64_l4_c2,
-                                          a64_l8_c2 and every four-chip point
+                                          a64_l8_c1 and every four-chip point
                                           but a16_l4_c4
 timing of che at 2,035 ps                 ``make synth-che`` failed by up to 284 ps
                                           at 3,925 end points before the estimate,

@@ -710,14 +710,21 @@ a16_l8_c1   accept  -64.3      0.015       314       48          pass
 a32_l4_c1   accept  -66.9      0.013       266       53          pass
 a64_l16_c1  CI      -63.2      0.002       599       64          pass
 a16_l4_c2   accept  -66.9      0.013       386       164         pass
+a16_l8_c2   accept  -65.7      0.009       506       163         pass
+a16_l16_c2  accept  -61.9      0.008       673       162         pass
+a32_l4_c2   accept  -66.7      0.014       433       149         pass
 a32_l8_c2   CI      -66.9      0.009       528       165         pass
+a32_l16_c2  accept  -63.2      0.002       696       166         pass
+a64_l4_c2   accept  -66.1      0.012       503       168         pass
+a64_l8_c2   accept  -67.9      0.001       622       179         pass
 a64_l16_c2  CI      -65.6      0.000       790       185         pass
 a16_l4_c4   CI      -66.7      0.014       556       280         pass
 ==========  ======  =========  ==========  ========  ==========  =========
 
 a16_l4_c2 and a32_l4_c1 gave the same output digest, as the exact partial
-sums require. The other 19 accept points have not been run (known issues
-list, section 3).
+sums require. The six two-chip accept points were run through
+``dv/bin/run_test`` on their tree_sweep builds, outside make. The other 13
+accept points have not been run (known issues list, section 3).
 
 6. Open questions
 =================
