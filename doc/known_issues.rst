@@ -94,19 +94,19 @@ timing of dl                              ``make synth SYNTH_UNITS=dl`` failed b
                                           rippled carries as in che; its event
                                           outputs have since been registered,
                                           and dl has not been synthesized since
-coverage floors                           below the floors on this release's RTL
-                                          (runs of a16_l4_c1 and one of
-                                          a16_l4_c2): seq branch 89.0 %, common
+coverage floors                           ``make coverage`` on this release: common
                                           line 86.3 % and branch 84.0 %, and the
-                                          cover points of ing, che, seq, wst, gram,
-                                          post and link; each is listed in
+                                          cover points of ing, wst, gram, inv,
+                                          wgen, mac, post and dl; each is listed
+                                          with its reason in
                                           ``dv/tests/known_failures.txt`` and
-                                          reported as XFAIL by ``make coverage``
-CI time                                   above the ten-minute aim; ``.ci/run``
-                                          builds ten top-level configurations
-                                          (eight for the tests, two for coverage)
-                                          and runs 150 tests, 30 mutants, 28
-                                          coverage runs and two proofs
+                                          reported as XFAIL
+CI time                                   above the ten-minute aim; ``make ci``
+                                          took 2,666 s on this 8-core machine
+                                          (296 CPU minutes) for ten top-level
+                                          builds (eight for the tests, two for
+                                          coverage), 160 test runs, 30 mutants,
+                                          30 coverage runs and two proofs
 ========================================  ==========================================
 
 4. Weaknesses

@@ -843,43 +843,53 @@ branch      90 %     as for lines
 cover       100 %    none
 ==========  =======  ==================================================
 
-The table below was measured on the design of the previous release with the
-runs of that release (reconfig, sweep and the tree tests). On this release's design, the data of the 14 runs of a16_l4_c1 and of one
-run of a16_l4_c2 (tree_drop, seed 1), merged by hand, gave every unit's line
-and branch coverage at or above 90 % except seq branches (89.0 %) and common
-(86.3 % of lines, 84.0 % of branches), with dl at 97.3 % and 91.8 % and link
-at 93.1 % and 90.4 %. The cover points of ing, che, seq, wst, gram, post and
-link stay below 100 %. The whole target had not ended when this release was
-made. It lists the
-covered points of each kind over all points.
+The table below was measured by ``make coverage`` in the ``.ci/run`` of this
+release on a clean clone, over the 30 ``ci`` runs of a16_l4_c1 and
+a16_l4_c2. It lists the covered points of each kind over all points.
 
-======  ============  ============  ===============  ==========
-unit    line          branch        toggle           cover
-======  ============  ============  ===============  ==========
-ing     44/45         97/104        19476/19760      4/7
-che     71/71         210/216       90154/91850      3/7
-seq     65/72         98/114        9490/10088       1/3
-wst     56/60         120/130       28691/36628      0/3
-gram    50/53         145/158       29492/30750      2/3
-inv     164/166       439/468       51656/54982      none
-wgen    37/38         125/130       6989/7188        none
-mac     36/40         98/110        125533/127428    none
-post    54/56         135/144       28208/29606      1/5
-dl      44/55         120/166       25236/33320      none
-link    77/82         177/190       27178/28574      1/4
-common  283/328       42/50         7369/7380        3/3
-top     none          12/12         14076/15718      none
-======  ============  ============  ===============  ==========
+======  ============  ============  ==========
+unit    line          branch        cover
+======  ============  ============  ==========
+ing     44/45         99/104        6/8
+che     72/72         210/214       9/9
+seq     68/75         109/118       3/3
+wst     59/60         126/130       0/3
+gram    54/56         160/174       2/4
+inv     166/170       450/480       3/4
+wgen    36/38         129/136       2/3
+mac     43/47         123/128       3/4
+post    54/57         135/146       4/5
+dl      74/75         184/186       2/3
+link    81/87         191/198       5/5
+common  283/328       42/50         3/3
+top     none          12/12         none
+======  ============  ============  ==========
+
+Every unit meets the line and branch floors except common (86.3 % of lines
+and 84.0 % of branches), whose missed points are the functions of the RAM
+wrappers that pick a macro, which run at elaboration only. The cover points
+of the five corner cases of the requirements are reached (``c_odd_edge_bundle``
+and ``c_zero_antenna`` in che, ``c_pilot_slot_end`` in ing,
+``c_layer_change`` in dl and ``c_replay_across_slot`` in link). The cover
+points below are missed, each for the reason given in
+``dv/tests/known_failures.txt``:
+
+* ing ``c_dat_stall`` and ``c_overflow``, and mac ``c_load_buffer_full``: no
+  coverage run fills mac's 16-RE look-ahead buffer,
+* wst ``c_no_slot``, ``c_ld_mismatch`` and ``c_all_wait``: no run refuses an
+  allocation or gets a MISMATCH load answer, and the five requesters never
+  wait in one cycle,
+* gram's short-frame cover and ``c_stale``: no coverage build cuts or delays
+  a child Gram frame (``tree_cut_gram`` does so on four-chip builds),
+* post ``c_overflow``: the alignment buffer is never full,
+* dl ``c_short_frame``: no link session is flushed while layer frames pass,
+* inv ``c_out_held``: wgen never holds inv's output inside a frame,
+* wgen ``c_frame_cut``: no inverse frame is cut.
 
 Each unit and kind below its floor is listed in
 ``dv/tests/known_failures.txt`` as ``coverage:<unit>:<kind>`` and reported as
-XFAIL, so that CI runs the target, while an unlisted shortfall fails it. In
-the previous release's table, below the line floor are dl (80.0 %) and common
-(86.3 %), below the branch floor seq (86.0 %), mac (89.1 %), dl (72.3 %) and
-common (84.0 %), and below the cover floor ing, che, seq, wst, gram, post and
-link. Most of the missed lines of common are the functions of the RAM
-wrappers that pick a macro, which run at elaboration only. The cover points
-of wst are not reached by these runs. No waiver is taken for any of them.
+XFAIL, so that CI runs the target, while an unlisted shortfall fails it. No
+waiver is taken for any of them.
 
 7.3 Formal proofs
 -----------------
