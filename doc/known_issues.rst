@@ -55,12 +55,10 @@ within 2 us on four full-size chips       full carrier were ready up to 996 cycl
                                           triangle of mu is not a packing
                                           change, because mu carries row and
                                           column exponents and is not Hermitian
-tree_sweep (accept suite)                 13 of its 22 points have not been run,
-                                          because their builds did not finish in
-                                          the time available: a16_l16_c1,
-                                          a32_l8_c1, a32_l16_c1, a64_l4_c1,
-                                          a64_l8_c1 and every four-chip point
-                                          but a16_l4_c4
+tree_sweep (accept suite)                 a32_l16_c4 and a64_l16_c4 have not been
+                                          run, because their builds did not
+                                          finish in the time available; the full
+                                          run at a64_l16_c4 is tree_quad_full
 timing of che at 2,035 ps                 ``make synth-che`` failed by up to 284 ps
                                           at 3,925 end points before the estimate,
                                           residual and accumulator stages were

@@ -707,7 +707,12 @@ point       suite   error, dB  SINR error  weight    RE latency  result
 ==========  ======  =========  ==========  ========  ==========  =========
 a16_l4_c1   CI      -64.3      0.013       243       48          pass
 a16_l8_c1   accept  -64.3      0.015       314       48          pass
+a16_l16_c1  accept  -58.7      0.019       480       48          pass
 a32_l4_c1   accept  -66.9      0.013       266       53          pass
+a32_l8_c1   accept  -65.7      0.009       338       53          pass
+a32_l16_c1  accept  -61.9      0.008       505       53          pass
+a64_l4_c1   accept  -66.7      0.014       360       64          pass
+a64_l8_c1   accept  -66.9      0.009       432       64          pass
 a64_l16_c1  CI      -63.2      0.002       599       64          pass
 a16_l4_c2   accept  -66.9      0.013       386       164         pass
 a16_l8_c2   accept  -65.7      0.009       506       163         pass
@@ -719,12 +724,20 @@ a64_l4_c2   accept  -66.1      0.012       503       168         pass
 a64_l8_c2   accept  -67.9      0.001       622       179         pass
 a64_l16_c2  CI      -65.6      0.000       790       185         pass
 a16_l4_c4   CI      -66.7      0.014       556       280         pass
+a16_l8_c4   accept  -66.9      0.009       700       279         pass
+a16_l16_c4  accept  -63.2      0.002       870       280         pass
+a32_l4_c4   accept  -66.1      0.012       583       262         pass
+a32_l8_c4   accept  -67.9      0.001       726       274         pass
+a64_l4_c4   accept  -64.6      0.000       677       260         pass
+a64_l8_c4   accept  -66.4      0.000       820       286         pass
 ==========  ======  =========  ==========  ========  ==========  =========
 
 a16_l4_c2 and a32_l4_c1 gave the same output digest, as the exact partial
-sums require. The six two-chip accept points were run through
-``dv/bin/run_test`` on their tree_sweep builds, outside make. The other 13
-accept points have not been run (known issues list, section 3).
+sums require. a16_l8_c1, a32_l4_c1 and a16_l4_c2 were run through make,
+and the other accept points through ``dv/bin/run_test`` on their tree_sweep
+builds, because a make of many points was seen to start every build before
+any run. a32_l16_c4 and a64_l16_c4 have not been run (known issues list,
+section 3).
 
 6. Open questions
 =================
