@@ -55,10 +55,10 @@ within 2 us on four full-size chips       full carrier were ready up to 996 cycl
                                           triangle of mu is not a packing
                                           change, because mu carries row and
                                           column exponents and is not Hermitian
-tree_sweep (accept suite)                 a32_l16_c4 and a64_l16_c4 have not been
-                                          run, because their builds did not
-                                          finish in the time available; the full
-                                          run at a64_l16_c4 is tree_quad_full
+tree_sweep (accept suite)                 the point a64_l16_c4 has not been run,
+                                          because its build did not finish in the
+                                          time available; tree_quad_full runs
+                                          that build over the full carrier
 timing of che at 2,035 ps                 ``make synth-che`` failed by up to 284 ps
                                           at 3,925 end points before the estimate,
                                           residual and accumulator stages were

@@ -728,6 +728,7 @@ a16_l8_c4   accept  -66.9      0.009       700       279         pass
 a16_l16_c4  accept  -63.2      0.002       870       280         pass
 a32_l4_c4   accept  -66.1      0.012       583       262         pass
 a32_l8_c4   accept  -67.9      0.001       726       274         pass
+a32_l16_c4  accept  -65.6      0.000       894       282         pass
 a64_l4_c4   accept  -64.6      0.000       677       260         pass
 a64_l8_c4   accept  -66.4      0.000       820       286         pass
 ==========  ======  =========  ==========  ========  ==========  =========
@@ -736,8 +737,8 @@ a16_l4_c2 and a32_l4_c1 gave the same output digest, as the exact partial
 sums require. a16_l8_c1, a32_l4_c1 and a16_l4_c2 were run through make,
 and the other accept points through ``dv/bin/run_test`` on their tree_sweep
 builds, because a make of many points was seen to start every build before
-any run. a32_l16_c4 and a64_l16_c4 have not been run (known issues list,
-section 3).
+any run. a64_l16_c4 has not been run in the sweep (known issues list,
+section 3), and tree_quad_full runs that build over the full carrier.
 
 6. Open questions
 =================

@@ -120,7 +120,7 @@ requirements.
 | four 16-antenna chips in a tree of depth two, weights ready, RE latency | 553 cycles (1.13 us), 280 cycles (570 ns) | 2 us, 2.5 us | `make test-tree_quad` |
 | four 64-antenna chips over 273 PRBs, weights ready on the deepest leaf, RE latency | 996 cycles (2.03 us) by a poll high by up to 49 cycles, 304 cycles (618 ns), every output bit-exact | 2 us (known issue), 2.5 us | `make accept` (tree_quad_full) |
 | four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 714 cycles (1.45 us), 506 cycles (1.03 us), outputs bit-exact | reported | `make test-tree_crc` |
-| sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, 25 of 27 points run | worst error -58.7 dB, SINR error 0.019 dB, weights 870 cycles, latency 64 cycles on one chip, 185 on two and 286 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
+| sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, 26 of 27 points run | worst error -58.7 dB, SINR error 0.019 dB, weights 894 cycles, latency 64 cycles on one chip, 185 on two and 286 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
 | two 64-antenna chips against one 128-antenna chip | equal digests of every output bit, both bit-exact to the model | bit identity | `make test-tree_identity` |
 | MMSE near-singularity at the reset threshold 64.0 sigma^2, identical-user bundles flagged and use case 1 bundles flagged falsely | 9,840 of 9,840 and 0 of 9,864 | every identical-user bundle | `nkr_model_check mmth` (doc/verification.rst, section 3) |
 | tree port, detector frames at five REs a 16-beat frame over a 49-cycle hop | 0.800 beats a cycle taken, no credit stall | line rate | `make test-link` |
