@@ -72,7 +72,7 @@ SLANG_FLAGS += --suppress-warnings rtl/include/
 # included in the module body after the port list.
 SLANG_FLAGS += --allow-use-before-declare
 
-lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+lint: format-check $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
 
 lint-verilator-%: $(FILELIST) FORCE
 	@echo "Verilator lint, build $*"
@@ -85,6 +85,7 @@ lint-slang-%: $(FILELIST) FORCE
 	  $(subst -G,-G ,$(call build_params,$*))
 
 format-check:
+	@echo "Verible format check of rtl/"
 	@$(VERIBLE_FORMAT) --verify --inplace $$(find rtl -name '*.v' -o -name '*.vh' | sort)
 
 # ----------------------------------------------------------------------------

@@ -163,7 +163,5 @@ are not fixed in this release.
 * The link's Murphi model needs more than the five-minute limit of
   ``make model`` on a loaded machine. Without the limit it finished with no
   error (714,734 states in 418 s).
-* ``rtl/include/nkr_defs.vh`` and ``nkr_build.vh`` keep hand-aligned columns
-  and do not pass ``make format-check``.
 * Two mutants are waived as equivalent by reasoning, not by an equivalence
   proof (``dv/mutants/mutants.tsv``).

@@ -201,7 +201,7 @@ module nkr_gram_emit #(
 
   assign gram_issue_end = gram_issue_last || gram_issue_cut;
 
-  assign gram_rd_en   = gram_issue_body;
+  assign gram_rd_en = gram_issue_body;
   assign gram_rd_addr = {gram_entry_q, gram_beat_q};
 
   always @(posedge clk or negedge rst_n) begin

@@ -77,7 +77,7 @@ for synthesis.
 | --- | --- |
 | `make test` | unit tests and top-level tests on fixed seeds, each top-level build compiled once; ends with `N passed, N failed` |
 | `make test-<name>` | one unit or top-level test on its builds and seeds |
-| `make lint` | Verilator -Wall and slang on the builds 64/16, 16/4 and 32/8 |
+| `make lint` | Verible's format check of rtl/, then Verilator -Wall and slang on the builds 64/16, 16/4 and 32/8 |
 | `make elab` | Yosys elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test |
 | `make coverage` | line, branch and cover-point coverage of the one- and two-chip 16-antenna builds against the floors |
