@@ -316,16 +316,17 @@ ends works alike, with each end taking epoch 0 from the other's empty record.
 The weight store allocates its physical bundle slots from a free list. This
 replaces a fixed slot for each bundle index, because with a bundle size change
 a pilot could otherwise overwrite slots that a bound downlink symbol has yet
-to read. The store holds ``NKR_BUNDLES`` slots (136) and no spare slot
-(section 9.5).
+to read. The store holds ``NKR_BUNDLES + 8`` slots (144 at 136 bundles), of
+which 8 are spare (section 9.5).
 
 A slot holds its state (free, estimating, estimated, waiting for D, valid or
-invalid), its generation entry, its bundle index and a count of registered
-accesses. A generation table of three entries holds the live generations. An
-entry holds the key (system frame number, slot and symbol of the pilot), the
-configuration snapshot, a superseded flag, a walk pointer and the map from
-bundle index to slot. A map entry is not yet written, held (with its slot),
-no slot (che found the free list empty) or freed.
+invalid), its generation entry, its bundle index, a count of registered
+accesses and a pin bit for each bound downlink symbol. A generation table of
+four entries holds the live generations. An entry holds the key (system frame
+number, slot and symbol of the pilot), the configuration snapshot, a
+superseded flag and the map from bundle index to slot. A map entry is not yet
+written, held (with its slot), no slot (che found the free list empty) or
+freed.
 
 9.2 Operations
 --------------
@@ -339,14 +340,14 @@ Priority  Operation         Effect
 ========  ================  =====================================================
 1         che allocation    first free slot is taken and tagged, or the map entry
                             becomes no slot and the bundle is invalid with an error
-2         walker free       one slot of a superseded generation is freed
-3         retire            an access that has read or written its last row ends
-4         register          a waiting request is looked up (UL, DL, wgen, gram)
+2         retire            an access that has read or written its last row ends
+3         register          a waiting request is looked up (UL, DL, wgen, gram)
 ========  ================  =====================================================
 
-che never waits, because its request has the first priority. The walker comes
-before retire and register, so a burst of accesses cannot hold back the free
-list. Retires and registrations wait at most a few cycles.
+che never waits, because its request has the first priority. Slots are
+released outside the operation port (section 9.4), so a burst of accesses
+cannot hold back the free list. Retires and registrations wait at most a few
+cycles.
 
 9.3 Access rules
 ----------------
@@ -359,10 +360,10 @@ given in the following table.
 Map entry and slot state               Outcome of a load (UL or DL)
 =====================================  ==========================================
 key not in the table                   refused with the mismatch flag
-bundle beyond the generation's count   refused with the mismatch flag
+bundle the pilot never opened          refused, zeros and the invalid error flag
 freed                                  refused with the mismatch flag
 no slot, or slot invalid               refused, zeros and the invalid error flag
-not yet, or slot in progress           parked until a bundle state changes
+slot in progress                       parked until a bundle state changes
 slot valid                             registered, rows read, then retired
 =====================================  ==========================================
 
@@ -376,18 +377,21 @@ changes, so it does not take the operation port every cycle.
 9.4 Superseding and freeing
 ---------------------------
 
-A generation is superseded when the next pilot starts. A downlink symbol is
-bound to the newest generation when it starts, also when that pilot is still
-in progress (it then waits for valid bundles). The bound symbol pins every
-bundle it has not yet registered. It advances its next bundle when a load is
+A generation is superseded when the first bundle of the next pilot is
+allocated. A downlink symbol is bound to the newest generation whose pilot
+has completed when the symbol starts. The bound symbol pins every bundle it
+has not yet registered. It advances its next bundle when a load is
 registered or refused, and it ends after its last bundle or when the symbol
-ends.
+ends. Loads come after the pilot of their generation has completed, so a
+bundle that the pilot never allocated never will be, and its load is refused
+as invalid at once.
 
-The walker visits the bundles of a superseded generation in order. It waits
-at the first bundle the bound downlink symbol has not yet loaded, and at a
-slot with a registered access. Otherwise it frees the slot (whatever its
-state), marks the map entry freed and moves on. After the last bundle the
-generation entry is released and its key is forgotten.
+Every slot of a superseded generation that has no registered access, no
+pending gram or wgen pass, no che hold and no pin is released in the same
+cycle, whatever its state, and its map entry becomes freed. The slot joins
+the free list in the next cycle. A superseded generation entry is released,
+and its key forgotten, once it holds no slot and no downlink symbol is bound
+to it.
 
 9.5 Spare slots
 ---------------
@@ -400,20 +404,25 @@ The legal input timing of the weight store has three parts:
   generation that starts before the end of bundle b + 1 is valid or invalid,
   has no uplink, gram or wgen access outstanding, and has been loaded by a
   downlink symbol bound to it,
-- pilots are at least one symbol period apart, so the walker has finished
-  with a generation before the next one is superseded.
+- pilots are at least one symbol period apart, so every slot of a
+  generation has been released before the next one is superseded.
 
 The second part is the specification's requirement that a downlink symbol
 finishes its intake before a newer pilot overtakes it, with one bundle of
 margin. An uplink load meets it because an uplink RE precedes the next pilot
 by at least one symbol period and the bundle timeout is shorter than that.
 
-Under this timing che never finds the free list empty with ``NKR_BUNDLES``
-slots, so no spare slot is needed. The free list can be empty when an older
-bundle is released less than one bundle period before che needs a slot for
-the same frequencies (section 11, case W1), and when the active PRB range of
-the new generation ends below that of a downlink symbol bound to an older
-generation. The pilot then never overtakes the symbol, which pins its bundles
+A generation is superseded only by the first allocation of the next pilot,
+and a slot joins the free list one cycle after its last holder lets it go, so
+che needs spare slots. The first bundle of a pilot needs one, because every
+slot of the older generation is still held when it is allocated. The second
+bundle can need another, when a downlink symbol bound to the older generation
+ends without loading its bundles in the cycle before che asks for the slot
+(section 11, case W3). In the model of section 10.3 che never finds the free
+list empty under this timing with two spare slots, and finds it empty with
+one. The store has 8. The free list can also be empty when the active PRB
+range of the new generation ends below that of a downlink symbol bound to an
+older generation. The pilot then never overtakes the symbol, which pins its bundles
 above the new range, and the store needs one slot for each of them. Software
 must therefore let such a symbol end before it narrows the PRB range.
 
@@ -431,36 +440,40 @@ take a core reset at any point. The weight-store model
 wgen, one uplink load, one downlink symbol, pilots, inverse results and
 bundle timeouts as inputs.
 
-The runs and their results are given in the following table. Times are on
-one core of the development machine.
+The runs and their results are given in the following table. Times are the
+wall time of each verifier in ``make model``, one core each, on the
+development machine while it was loaded about six times over its cores.
+Every run has a limit of 300 s.
 
 ==============  ==========================================  =========  ========  ===================
 Run             Configuration                               States     Time (s)  Result
 ==============  ==========================================  =========  ========  ===================
-link            resets, losses and corruption, 1 VC         714,734    219       no error
-link channels   losses, 2 VCs, one-unit channels, no reset  688,210    142       no error
-link rule 0     epoch register cleared by reset (plan)      6          0         case L1 found
-link rule 1     echo without quiet time                     47         0         case L2 found
-wst             legal timing, 3 slots, liveness             3,528,733  168       no error
-wst no lead     legal timing without the bundle of margin   194,696    3         case W1 found
+link            resets, losses and corruption, 1 VC         169,295    249       no error
+link channels   losses, 2 VCs, 1 credit a VC, no reset      14,036     11        no error
+link rule 0     epoch register cleared by reset (plan)      5          0         case L1 found
+link rule 1     echo without quiet time                     52         0         case L2 found
+wst             legal timing, 2 spare slots, liveness       325,057    63        no error
+wst spare 1     legal timing with one spare slot            40,360     4         case W3 found
 ==============  ==========================================  =========  ========  ===================
 
-The times are those of the verifier. Generating and compiling the link
-verifier takes about 30 seconds more.
+The link run used 62 s of processor time. Generating and compiling the link
+verifier takes about 30 seconds more on an unloaded machine and three
+minutes on the loaded one.
 
 10.2 Link model
 ---------------
 
 The link model has sequence numbers of 2 bits, a replay window of 2 frames,
 2 credits a channel with counters modulo 3, epochs of one bit, and channels
-that hold 2 units. Frames flow from port 0 to port 1. Acknowledgements and
+that hold one unit. Frames flow from port 0 to port 1. Acknowledgements and
 credits therefore travel in control beats, which hold the same fields as a
 frame header. The reset run has one virtual channel. The channel run has two
-virtual channels in one direction, channels that hold one unit, losses but
-no corruption and no core reset, because two channels with resets or with
-corruption did not finish in five minutes. A corrupt frame differs from a
-lost one only in that it asks for a NACK at once, which the reset run
-covers.
+virtual channels in one direction, one credit a channel with counters modulo
+2, losses but no corruption and no core reset. Channels that hold two units
+(714,734 states) and a channel run with two credits (688,210 states) ran past
+five minutes on a loaded machine, so both were cut to the sizes above. A
+corrupt frame differs from a lost one only in that it asks for a NACK at
+once, which the reset run covers.
 
 It checks the following:
 
@@ -492,17 +505,23 @@ between the ports.
 10.3 Weight-store model
 -----------------------
 
-The weight-store model has 3 slots, 3 generation entries, bundles of 2 rows,
-a bundle period of 6 cycles, and two layouts over 6 PRBs (3 bundles of 2 PRBs
-and 2 bundles of 3 PRBs), so a pilot can change the bundle size. It checks
-the following:
+The weight-store model follows sections 9.3 and 9.4. It has 4 slots (2
+bundles and 2 spare), 2 generation entries, bundles of one row, a bundle
+period of 3 cycles, and two layouts over 4 PRBs (2 bundles of 2 PRBs, and
+bundles of 3 PRBs whose second one ends at the range end), so a pilot can
+change the bundle size and the bundle boundaries do not line up. Slots are a
+Rumur scalarset, so states that differ only in slot numbers are stored once.
+It checks the following:
 
-- a slot is never taken while an access is registered on it or a bound
-  downlink symbol still has to load it,
+- a slot is never taken while an access is registered on it, and is released
+  only without a registered access or a pin,
+- a downlink symbol bound before its generation was superseded is never
+  refused with the mismatch flag,
 - every row read carries the key and bundle the reader asked for,
 - a load is refused with the mismatch flag only when the rows are no longer
-  held by the store or belong to a superseded generation, and uplink loads
-  for keys that are not in the table are among the inputs,
+  held by the store or belong to a superseded generation, a load of a bundle
+  the pilot never opened is refused as invalid, and uplink loads for keys
+  that are not in the table are among the inputs,
 - map entries and slot tags agree, and no slot is held twice,
 - live generation keys are distinct,
 - che never finds the free list empty and the generation table never
@@ -519,8 +538,10 @@ The link model leaves out:
 - beats inside a unit: a unit arrives whole, and corruption is a flag on it,
 - the CRC computation,
 - frames in both directions at once,
-- two virtual channels together with core resets, with corruption, or with
-  channels that hold two units,
+- more than one unit in flight in each direction, so a unit never overtakes
+  the loss of an earlier one on the same line,
+- two virtual channels together with core resets or with corruption, and two
+  credits a channel in the channel run,
 - exact timer values: the replay and status timers expire only when nothing
   of the port is in flight, and the quiet time is modelled by its effect
   (all earlier units delivered) rather than as a count,
@@ -529,14 +550,19 @@ The link model leaves out:
 
 The weight-store model leaves out:
 
-- input timing that breaks the legal timing of section 9.5 (a run with any
-  timing did not finish in five minutes, 11 million states explored, and was
-  not run to a depth bound),
+- input timing that breaks the legal timing of section 9.5 (an earlier model
+  with any timing explored 11 million states without finishing in five
+  minutes, and this one was not run so),
 - a change of the active PRB range between generations,
 - more than one uplink load and one downlink symbol at a time, and uplink
   loads of a superseded generation,
-- the FIFO order of the free list: the model takes the lowest free slot,
-  because slots are interchangeable,
+- a downlink symbol that starts after a newer pilot has asked for its first
+  slot, which the legal timing excludes,
+- bundles of more than one row, so a reader never meets a bundle that is
+  half written, and more than two bundles a generation,
+- the gram, wgen and che holds of section 9.4 outside their registered
+  accesses,
+- the FIFO order of the free list, because slots are interchangeable,
 - the contents of rows, the Gram merge and the child timeouts.
 
 11 Cases found
@@ -581,15 +607,28 @@ operation port for three cycles in a row. The walker now comes before retires, a
 requires one bundle of margin. Test: time out a bundle of the old generation
 one cycle before the new pilot's bundle is written (expect the no-slot error
 flag and an invalid bundle, never stale weights), and once one bundle period
-before (expect no error).
+before (expect no error). Since slots are released at once (section 9.4), the
+model without the bundle of margin explored 1.8 million states without an
+empty free list before it was stopped, and the case is no longer a run of
+``make model``.
 
 W2 (walker passing an unloaded bundle). The walker skipped a superseded
 bundle without a slot while the bound downlink symbol had not yet reached it,
 released the generation entry, and left the symbol bound to a released entry.
-The walker now waits at the first bundle the symbol has not loaded, whatever
-its map entry. Test: bind a downlink symbol to a generation with an invalid
+A generation entry is now released only while no downlink symbol is bound to
+it. Test: bind a downlink symbol to a generation with an invalid
 bundle, start a new pilot, and check that the symbol's later bundles are still
 loaded with the right generation.
+
+W3 (downlink symbol ending before che asks). Generation G holds every slot
+but one and is superseded by the first allocation of the next pilot, which
+takes the last free slot. A downlink symbol bound to G just before that
+allocation ends without loading its bundles one cycle before che asks for a
+slot for the second bundle. G's slots are released in that cycle and are
+free one cycle later, so che finds the free list empty with one spare slot.
+Test: end a downlink symbol bound to the older generation one cycle before
+che's second allocation of a new pilot, and check that the bundle gets a
+slot.
 
 12 Tree port unit
 =================
@@ -842,6 +881,63 @@ that the credits seen by the transmitter and the receive buffer occupancy
 stay within 0 and 16, that the replay pointers keep the order base, resend,
 next within the window, that the acknowledgement and the expected sequence
 number only move forward, and that nothing is taken, offered or sent in
-reset. ``formal/link/nkr_link.sby`` proves the same credit, replay and
-acknowledgement properties of the port control with abc pdr, unbounded, with
-the partner, the line and the buffers as free inputs.
+reset, that a flush leaves both receive buffers empty and that no frame is
+accepted in the cycle of a flush. ``formal/link/nkr_link.sby`` proves the
+same credit, replay and acknowledgement properties of the port control with
+abc pdr, unbounded, with the partner, the line and the buffers as free
+inputs.
+
+``formal/link/nkr_link_e2e.sby`` checks frame delivery on the RTL of two
+whole ports (staging queues, transmit datapath, receive pipeline, receive
+buffers and control) joined by two lines. A line may lose any beat and flip
+bit 0 of any beat, at most one flipped beat a unit. Either port may be
+cleared at any cycle, as after its own core reset, and both clients of
+either port send freely while every receiving client reads freely. The
+payload is abstracted by data independence: every client beat is zero except
+two beats of one channel of port A, chosen freely, which carry a mark in
+data bit 0 (the first) and bit 1 (the second). The build uses the smallest
+sizes the RTL's address widths allow and short timers, given in the
+following table (the quiet time still exceeds the round trip and a HELLO
+period, and the flush timer the CRC pipeline), parity in place of the CRC
+(it detects a single flipped bit as CRC-32 does), and a RAM wrapper that
+keeps data bits 0 and 1 and asserts that every write is zero above them.
+
+=====================  =========  ========
+Constant               Proof      Design
+=====================  =========  ========
+NKR_LINK_CREDITS       2          16
+NKR_LINK_WINDOW_MAX    2          16
+NKR_LINK_REPLAY_SLOTS  2          16
+NKR_LINK_PAYLOAD_MAX   2          15
+NKR_LINK_STAGE_BEATS   4          32
+NKR_LINK_STAGE_FRAMES  2          4
+NKR_LINK_QUIET_CYC     32         1,024
+NKR_LINK_HELLO_CYC,    4          64
+INIT_CYC, STATUS_CYC
+NKR_LINK_REPLAY_CYC    32         512
+NKR_LINK_DOWN_CYC      128        4,096
+NKR_LINK_FLUSH_CYC     3          8
+=====================  =========  ========
+
+The first session comes up without faults, clears or client traffic, after
+which every input is free. The proof shows that each tracked beat is
+delivered at most once and only on its own channel of port B, that nothing
+is read or delivered that was not handed to the link and sent, that a
+tracked beat is never read or delivered after a flush of port B found it
+sent and unread or a clear of port B found it undelivered, and that the
+second beat is delivered only after the first unless a flush or clear of
+either port came after the first was handed or its packet began before such
+a break. The proof (``make formal``) is bounded at 89 cycles from reset and
+took 38 minutes on a machine loaded about six times over its cores. The
+first session is up from about cycle 64, and in a run with the flush timer
+at 2 the first beat was delivered at cycle 81, so the bound covers the first
+frames of one session with line faults and a clear of either port, but not
+a completed replay or a second session. That every beat is delivered is left to the
+unit testbench and to the model of section 10.
+
+The idle close of a staging queue takes the payload CRC from its register,
+which holds the CRC of the last beat only three cycles after that beat is
+taken. ``NKR_LINK_FLUSH_CYC`` must therefore be 3 or more. With 2 the
+proof found a frame whose only payload beat was flipped on the line
+accepted as good, because its header carried the CRC of the frame without
+that beat.

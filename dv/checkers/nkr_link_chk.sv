@@ -132,6 +132,17 @@ module nkr_link_chk (
   assert property (go |-> !tx_busy);
 
   // --------------------------------------------------------------------------
+  // Sessions
+  // --------------------------------------------------------------------------
+  // A flush leaves no frame of the old session to read, and no frame is
+  // accepted in the cycle of a flush
+  a_flush_empties :
+  assert property (flush |=> occupancy0 == 5'd0 && occupancy1 == 5'd0);
+
+  a_commit_not_flush :
+  assert property (commit != 2'b00 |-> !flush);
+
+  // --------------------------------------------------------------------------
   // Receive buffer writes
   // --------------------------------------------------------------------------
   // A buffer write is the payload beat that arrived on the line five clocks

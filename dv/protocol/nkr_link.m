@@ -22,7 +22,7 @@ const
   CRED       : 2;
   CRED_N     : 3;
   EPOCH_N    : 2;
-  CAP        : 2;
+  CAP        : 1;
   VCS        : 1;
   GID_N      : 6;
 

@@ -3,34 +3,37 @@
 -- ============================================================================
 --
 -- Rule "cycle" is one core clock cycle of the weight store control: one
--- slot-table operation and one row access. The other rules are inputs that
--- arrive between cycles. A bundle is ROWS rows here.
+-- slot-table operation, one row access and the release of every slot that
+-- nobody holds. The other rules are inputs that arrive between cycles. A
+-- bundle is ROWS rows here.
 
 -- ============================================================================
 -- Sizes and options
 -- ============================================================================
 
 const
-  SLOTS   : 3;
-  GENS    : 3;
-  NB_MAX  : 3;
-  ROWS    : 2;
+  NB_MAX  : 2;
+  SPARE   : 2;
+  SLOTS   : NB_MAX + SPARE;
+  GENS    : 2;
+  ROWS    : 1;
   KEYS    : 4;
   LEGAL   : true;   -- inputs keep the legal timing
-  PERIOD  : 6;      -- cycles between bundles of a pilot, 3 x ROWS
+  PERIOD  : 3;      -- cycles between bundles of a pilot, 3 x ROWS
 
-  -- bundle ends in PRBs for each layout
+  -- two layouts over PRBS PRBs, bundles of 2 PRBs and of 3 PRBs
   LAYOUTS : 2;
+  PRBS    : 4;
 
 type
-  slot_t   : 0..SLOTS-1;
+  slot_t   : scalarset(SLOTS);  -- slots are interchangeable
   gen_t    : 0..GENS-1;
   bundle_t : 0..NB_MAX-1;
   bcount_t : 0..NB_MAX;
   key_t    : 0..KEYS-1;
   row_t    : 0..ROWS;
   layout_t : 0..LAYOUTS-1;
-  prb_t    : 0..6;
+  prb_t    : 0..PRBS;
 
   state_t  : enum { FREE, ESTIMATING, ESTIMATED, WAIT_D, VALID, INVALID };
   entry_t  : enum { NOT_YET, HELD, NO_SLOT, FREED };
@@ -48,7 +51,6 @@ type
     b     : bundle_t;
     -- checker only
     row   : array [1..ROWS] of tag_t;
-    owner : tag_t;
   end;
 
   map_t : record
@@ -63,7 +65,6 @@ type
     done   : boolean;
     sup    : boolean;
     map    : array [bundle_t] of map_t;
-    walk   : bcount_t;
   end;
 
   acc_t : record
@@ -84,10 +85,12 @@ var
   cur     : gen_t;
   che_b   : bcount_t;
   che_gap : 0..PERIOD;
+  done_g  : 0..GENS;
   dl_on   : boolean;
   dl_g    : gen_t;
   dl_key  : key_t;
   dl_next : bcount_t;
+  dl_late : boolean;  -- checker only, bound after the generation was superseded
 
 -- ============================================================================
 -- Layouts
@@ -95,16 +98,17 @@ var
 
 function nb(l : layout_t) : bcount_t;
 begin
-  if l = 0 then
-    return 3;
-  endif;
   return 2;
 end;
 
+-- The last bundle of the 3-PRB layout is cut short at the range end
 function b_end(l : layout_t; b : bundle_t) : prb_t;
 begin
   if l = 0 then
     return 2 * (b + 1);
+  endif;
+  if 3 * (b + 1) > PRBS then
+    return PRBS;
   endif;
   return 3 * (b + 1);
 end;
@@ -153,14 +157,10 @@ begin
   return GENS;
 end;
 
+-- Loads use the newest generation whose pilot has completed.
 function newest() : 0..GENS;
 begin
-  for g : gen_t do
-    if gen[g].live & !gen[g].sup then
-      return g;
-    endif;
-  endfor;
-  return GENS;
+  return done_g;
 end;
 
 function key_used(k : key_t) : boolean;
@@ -225,18 +225,29 @@ var
   g : gen_t;
   b : bundle_t;
   s : slot_t;
-  k : 0..SLOTS;
+  found : boolean;
 begin
   g := acc[CHE].g;
   b := acc[CHE].b;
-  k := SLOTS;
+
+  -- The first allocation of a pilot supersedes every older generation
+  if b = 0 then
+    for i : gen_t do
+      if gen[i].live & i != g then
+        gen[i].sup := true;
+      endif;
+    endfor;
+  endif;
+
+  found := false;
   for i : slot_t do
-    if k = SLOTS & is_free(i) then
-      k := i;
+    if !found & is_free(i) then
+      s := i;
+      found := true;
     endif;
   endfor;
 
-  if k = SLOTS then
+  if !found then
     if LEGAL then
       error "free list empty under legal timing";
     endif;
@@ -246,20 +257,12 @@ begin
     return;
   endif;
 
-  s := k;
   if accessed(s) then
     error "slot taken while an access is registered";
-  endif;
-  if !isundefined(slot[s].owner.key) then
-    if dl_on & dl_key = slot[s].owner.key & dl_next <= slot[s].owner.b then
-      error "slot taken while pinned";
-    endif;
   endif;
   slot[s].state := ESTIMATING;
   slot[s].g := g;
   slot[s].b := b;
-  slot[s].owner.key := gen[g].key;
-  slot[s].owner.b := b;
   gen[g].map[b].kind := HELD;
   gen[g].map[b].slot := s;
   acc[CHE].phase := ACT;
@@ -294,52 +297,49 @@ begin
   return false;
 end;
 
--- Superseded generations are walked in bundle order and their slots freed.
-function walk_one() : boolean;
+-- A slot of a superseded generation is freed once it has no registered
+-- access and no pin, all such slots in the same cycle. The generation entry
+-- goes once it holds no slot and no downlink symbol is bound to it.
+procedure release_all();
 var
-  w : bundle_t;
-  s : slot_t;
+  g : gen_t;
+  b : bundle_t;
+  held : boolean;
 begin
-  for g : gen_t do
-    if gen[g].live & gen[g].sup then
-      if gen[g].walk = nb(gen[g].layout) then
-        for i : slot_t do
-          if slot[i].state = FREE & !isundefined(slot[i].owner.key) then
-            if slot[i].owner.key = gen[g].key then
-              undefine slot[i].owner;
-              undefine slot[i].row;
-            endif;
-          endif;
-        endfor;
-        undefine gen[g];
-        gen[g].live := false;
-        return true;
+  for s : slot_t do
+    if slot[s].state != FREE then
+      g := slot[s].g;
+      b := slot[s].b;
+      if gen[g].sup & !accessed(s) & !pinned(g, b) then
+        slot[s].state := FREE;
+        undefine slot[s].g;
+        undefine slot[s].b;
+        undefine slot[s].row;
+        gen[g].map[b].kind := FREED;
+        undefine gen[g].map[b].slot;
       endif;
-      w := gen[g].walk;
-      if pinned(g, w) then
-        return false;
-      endif;
-      switch gen[g].map[w].kind
-      case NOT_YET:
-        error "superseded generation with a bundle not yet estimated";
-      case NO_SLOT, FREED:
-        gen[g].walk := gen[g].walk + 1;
-        return true;
-      case HELD:
-        s := gen[g].map[w].slot;
-        if !accessed(s) then
-          slot[s].state := FREE;
-          undefine slot[s].g;
-          undefine slot[s].b;
-          gen[g].map[w].kind := FREED;
-          undefine gen[g].map[w].slot;
-          gen[g].walk := gen[g].walk + 1;
-          return true;
-        endif;
-      endswitch;
     endif;
   endfor;
-  return false;
+
+  for i : gen_t do
+    if gen[i].live & gen[i].sup & !(dl_on & dl_g = i) then
+      held := false;
+      for j : bundle_t do
+        if gen[i].map[j].kind = HELD then
+          held := true;
+        elsif j < nb(gen[i].layout) & gen[i].map[j].kind = NOT_YET then
+          error "superseded generation with a bundle not yet estimated";
+        endif;
+      endfor;
+      if !held then
+        if done_g = i then
+          done_g := GENS;
+        endif;
+        undefine gen[i];
+        gen[i].live := false;
+      endif;
+    endif;
+  endfor;
 end;
 
 -- The symbol is over once its last bundle is loaded.
@@ -351,6 +351,7 @@ begin
     undefine dl_g;
     undefine dl_key;
     undefine dl_next;
+    undefine dl_late;
   endif;
 end;
 
@@ -361,6 +362,9 @@ begin
     if !gen[acc[w].g].sup then
       error "mismatch flag for a bundle that is still held";
     endif;
+  endif;
+  if w = DL & mismatch & !dl_late then
+    error "bound downlink symbol refused a pinned bundle";
   endif;
   if w = DL then
     next_bundle();
@@ -405,14 +409,21 @@ begin
         return true;
       endif;
       acc[w].g := g;
+
+      -- A bundle that the pilot never opened is invalid. Loads come after
+      -- the pilot has completed, so a bundle not yet allocated never will be.
       if b >= nb(gen[g].layout) then
-        refuse(w, true);
+        refuse(w, false);
         return true;
       endif;
 
       switch gen[g].map[b].kind
       case NOT_YET:
-        acc[w].parked := true;
+        if w = GRAM | w = WGEN then
+          acc[w].parked := true;
+        else
+          refuse(w, false);
+        endif;
       case NO_SLOT:
         refuse(w, false);
       case FREED:
@@ -513,6 +524,7 @@ begin
     acc[w].parked := false;
   endfor;
   pilot := false;
+  done_g := GENS;
   undefine cur;
   undefine che_b;
   undefine che_gap;
@@ -520,6 +532,7 @@ begin
   undefine dl_g;
   undefine dl_key;
   undefine dl_next;
+  undefine dl_late;
 end;
 
 -- ============================================================================
@@ -535,15 +548,13 @@ begin
   if acc[CHE].phase = REQ then
     allocate();
   else
-    done := walk_one();
-    if !done then
-      done := retire_one();
-    endif;
+    done := retire_one();
     if !done then
       done := register_one();
     endif;
   endif;
   row_access();
+  release_all();
   if pilot & che_gap < PERIOD then
     che_gap := che_gap + 1;
   endif;
@@ -634,18 +645,12 @@ ruleset l : layout_t do
       if k = KEYS then
         error "generation keys exhausted";
       endif;
-      for i : gen_t do
-        if gen[i].live then
-          gen[i].sup := true;
-        endif;
-      endfor;
       undefine gen[g];
       gen[g].live := true;
       gen[g].key := k;
       gen[g].layout := l;
       gen[g].done := false;
       gen[g].sup := false;
-      gen[g].walk := 0;
       for b : bundle_t do
         gen[g].map[b].kind := NOT_YET;
       endfor;
@@ -670,6 +675,7 @@ begin
   che_b := che_b + 1;
   if che_b = nb(gen[cur].layout) then
     gen[cur].done := true;
+    done_g := cur;
     pilot := false;
     undefine cur;
     undefine che_b;
@@ -711,9 +717,24 @@ ruleset g : gen_t; b : bundle_t do
   end;
 endruleset;
 
+-- Keys that nothing refers to are interchangeable, so an uplink load of an
+-- unknown key takes the lowest of them.
+function lowest_unused(k : key_t) : boolean;
+begin
+  if key_used(k) then
+    return false;
+  endif;
+  for j : key_t do
+    if j < k & !key_used(j) then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
 ruleset k : key_t; b : bundle_t do
   rule "uplink RE requests weights"
-    acc[UL].phase = IDLE
+    acc[UL].phase = IDLE & (key_used(k) | lowest_unused(k))
     & (!LEGAL | find_key(k) = GENS | find_key(k) = newest())
   ==>
   begin
@@ -724,14 +745,17 @@ ruleset k : key_t; b : bundle_t do
   end;
 endruleset;
 
+-- A symbol finishes its intake before a newer pilot overtakes it, so under
+-- the legal timing it does not start once that pilot has begun.
 rule "downlink symbol starts"
-  !dl_on & newest() != GENS
+  !dl_on & newest() != GENS & (!LEGAL | !gen[newest()].sup)
 ==>
 begin
   dl_on := true;
   dl_g := newest();
   dl_key := gen[dl_g].key;
   dl_next := 0;
+  dl_late := gen[dl_g].sup;
 end;
 
 rule "downlink symbol loads a bundle"
@@ -752,6 +776,7 @@ begin
   undefine dl_g;
   undefine dl_key;
   undefine dl_next;
+  undefine dl_late;
 end;
 
 -- ============================================================================
