@@ -457,9 +457,9 @@ clears it.
 
 The reset values of the active and shadow sets are K = 16, PRBs 0 to 272,
 P = 2, L = 4, ZF = 0, F = 4, gain reference 0, floor 1.0, ZF threshold
-0x0010, MMSE threshold 64.0, id 0 and timeouts of 4,096 cycles. ROLE resets to
-zero, so the block ignores uplink input until software sets the root and UL
-enable bits.
+0x0010, MMSE threshold 64.0, id 0, a bundle timeout of 32,768 cycles (section
+6.7) and child and merge timeouts of 4,096 cycles. ROLE resets to zero, so the
+block ignores uplink input until software sets the root and UL enable bits.
 
 The MMSE threshold's reset value flags a bundle with two identical users at
 every K up to 16 with P = 2 and up to 11 with P = 1, and no bundle of use case
@@ -628,6 +628,27 @@ t > T + NKR_WST_SLOTS + 4                 invalid with BUNDLE_TO
 
 The data REs of an invalid bundle are output as zeros with INVALID. The
 window exists because the store checks one slot a cycle in turn.
+
+CFG_BTO resets to 32,768 cycles, which is longer than the ready time of every
+bundle of a legal configuration, so the reset value never times out a bundle
+whose weights are still on their way. The longest ready times come with
+one-PRB bundles, whose pilot REs arrive faster than the chip finishes their
+weights, so the bundles of a pilot symbol queue in the weight store and the
+last ones wait for all the others. The last of 136 one-PRB bundles, the most
+that a legal set allows at 273 PRBs, is ready 5,575 cycles after its last
+pilot RE at 64 antennas and 9,238 cycles at 128 antennas, as read from
+BUNDLE_OK with up to 49 cycles of polling delay
+(``make test-bundles_1prb_full``, seed 1, with the reset value). On two
+64-antenna chips the child's last bundle is ready after 5,719 cycles in the
+same test, which requires every bundle to become valid on every chip.
+
+A bundle whose weights never come, for example because a child missed its
+pilot symbol or a tree link was cut, still times out T cycles after its last
+pilot RE. Its data REs wait at the head of the input FIFO until then, and the
+REs that arrive once the FIFO is full are dropped with FIFO_OVF, so a stall can
+cost up to T cycles of input. Bundles of two or more PRBs do not queue, and
+where every bundle has two or more PRBs software can lower CFG_BTO to shorten
+that loss.
 
 7. Reset
 ========

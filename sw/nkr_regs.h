@@ -212,7 +212,8 @@
 #define NKR_RST_FLOOR              0x0400u
 #define NKR_RST_ZF_TH              0x0010u
 #define NKR_RST_MM_TH              0x4000u
-#define NKR_RST_TIMEOUT            4096u
+#define NKR_RST_BTO                32768u
+#define NKR_RST_TIMEOUT            4096u /* CFG_CTO and CFG_MTO */
 
 /* --------------------------------------------------------------------------
  * Estimate scale from the power meter

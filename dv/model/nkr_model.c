@@ -218,7 +218,7 @@ static void cfg_reset(nkr_cfg_t *c)
   c->floor = 0x0400; /* 1.0 input LSB^2 in UF16 with bias 0 */
   c->zf_th = 0x0010;
   c->mm_th = 0x4000;
-  c->bto = 4096;
+  c->bto = 32768;
   c->cto = 4096;
   c->mto = 4096;
 }

@@ -90,6 +90,11 @@ module nkr_seq_cfg #(
   localparam [31:0] RST_BUNDLE_IMG = ({29'd0, NKR_RST_F} << BUNDLE_F_LSB) |
       ({29'd0, NKR_RST_L} << BUNDLE_L_LSB) | ({29'd0, NKR_RST_P} << BUNDLE_P_LSB);
 
+  // The bundle timeout resets well above the weight-store backlog of the most
+  // one-PRB bundles at 128 antennas, so that the reset set suits every bundle
+  // size.
+  localparam [15:0] RST_BTO = 16'd32768;
+
   function [31:0] cfg_mask;
     input integer index;
     case (index)
@@ -113,6 +118,7 @@ module nkr_seq_cfg #(
       IDX_ZF_TH:  cfg_reset = {16'd0, NKR_RST_ZF_TH};
       IDX_MM_TH:  cfg_reset = {16'd0, NKR_RST_MM_TH};
       IDX_ID:     cfg_reset = 32'd0;
+      IDX_BTO:    cfg_reset = {16'd0, RST_BTO};
       default:    cfg_reset = {16'd0, NKR_RST_TIMEOUT};
     endcase
   endfunction

@@ -12,10 +12,10 @@ task automatic test_bundles_1prb();
   env.start();
   env.load_pilots(0, 136 * 12);
 
-  // The backlog of one-PRB bundles waits in the weight store, so the bundle
-  // timeout is raised to the next symbol's first RE of the last bundle.
-  // Every bundle must be valid before the next symbol's RE of it, and the
-  // worst weight-ready time is reported.
+  // The backlog of one-PRB bundles waits in the weight store. The bundle
+  // timeout is set to the next symbol's first RE of the last bundle, every
+  // bundle must be valid before the next symbol's RE of it, and the worst
+  // weight-ready time is reported.
   env.sc.k          = 12;
   env.sc.p          = 1;
   env.sc.prb_first  = 0;

@@ -132,6 +132,7 @@ static const struct nkr_named_value nkr_values[] = {
     {"NKR_RST_FLOOR", NKR_RST_FLOOR},
     {"NKR_RST_ZF_TH", NKR_RST_ZF_TH},
     {"NKR_RST_MM_TH", NKR_RST_MM_TH},
+    {"NKR_RST_BTO", NKR_RST_BTO},
     {"NKR_RST_TIMEOUT", NKR_RST_TIMEOUT},
 };
 

@@ -291,7 +291,7 @@ module tb_seq;
         32'h0010,
         32'h4000,
         0,
-        4096,
+        32768,
         4096,
         4096
     };
@@ -914,6 +914,7 @@ module tb_seq;
       check_value({"header NKR_CNT_", cnt_names[i]}, nkr_regs_value({"NKR_CNT_", cnt_names[i]}),
                   cnt_defs[i]);
     end
+    check_value("header NKR_RST_BTO", nkr_regs_value("NKR_RST_BTO"), cfg_reset_values[8]);
     check_value("header unknown name", nkr_regs_value("NKR_NOT_A_NAME"), -1);
     check_value("header bundle fields", nkr_regs_bundle(4, 2, 1, 6), 32'h0601_0204);
     check_value("header PRB fields", nkr_regs_prb(17, 100), 32'h0064_0011);
