@@ -859,20 +859,38 @@ beat is taken.
 ==========
 
 The budget below closes the 2 us (983 cycles) weight deadline for a four-chip
-tree of depth two with 49 cycles per hop on error-free links. Cycles count from
-the last beat of the bundle's last pilot RE.
+tree of depth two with 49 cycles per hop on error-free links. Cycles count
+from the last beat of the bundle's last pilot RE. The measured column is the
+deepest leaf (chip 3) of build a64_l16_c4 in tree_quad_full, seed 1, run with
+``NKR_RUN_ARGS="+bto=4096 +wready_trace" make test-tree_quad_full`` so that no
+bundle times out, and read from the WREADY trace lines of the run log by
+``dv/bin/wready_steps``. It is
+taken for a bundle with the worst exact weight-ready time of the first slot
+(bundle 83). The bound monitor ``nkr_wready_mon`` stamps each step at the unit
+ports: che_done at the leaf, the tag beat of the leaf's Gram frame leaving
+gram, the last beat of the merged Gram frame entering inv at the root, the
+last beat of the inverse frame leaving inv, the last beat of that frame
+entering wgen at the leaf, and the metadata write that marks the bundle valid
+there. Every other bundle of the slot was within 7 cycles of these figures in
+each step.
 
-=================================================  ======
-step                                               cycles
-=================================================  ======
-che estimate final, first row written              40
-gram 64 rows and pipeline                          80
-two hops up, frames verified and merged            180
-inv latency                                        300
-two hops down, inverse frames                      150
-wgen D load, 64 rows, rounding and write back      100
-total                                              850
-=================================================  ======
+=================================================  ======  ========
+step                                               budget  measured
+=================================================  ======  ========
+che estimate final, first row written              40      65
+gram 64 rows and pipeline                          80      87
+two hops up, frames verified and merged            180     269
+inv latency                                        300     268
+two hops down, inverse frames                      150     190
+wgen D load, 64 rows, rounding and write back      100     79
+total                                              850     958
+=================================================  ======  ========
+
+The measured total meets the deadline by 25 cycles. The hops up take 89
+cycles more than planned. Each hop up adds about 100 cycles from tag beat to
+tag beat, 49 of them on the line, and the merged frame of 56 beats takes 71
+cycles to enter inv at the root. Each hop down adds about 95 cycles. inv and
+wgen are faster than planned.
 
 A single chip needs about 520 cycles. inv accepts one bundle every 80 cycles,
 faster than the 96-cycle bundle period of 2-PRB bundles, so a delay drains.

@@ -130,6 +130,18 @@ module nkr_tb_harness #(
     );
   end
 
+  // Weight-ready events of each chip's bound monitor
+  for (genvar c = 0; c < CHIPS; c++) begin : g_ready
+    always @(posedge clk) begin
+      if (g_chip[c].u_top.u_wready_mon.ready_valid === 1'b1) begin
+        chip[c].ready_at[g_chip[c].u_top.u_wready_mon.ready_bundle] <=
+            g_chip[c].u_top.u_wready_mon.ready_at;
+        chip[c].ready_from[g_chip[c].u_top.u_wready_mon.ready_bundle] <=
+            g_chip[c].u_top.u_wready_mon.ready_from;
+      end
+    end
+  end
+
   // ==========================================================================
   // Tree links
   // ==========================================================================

@@ -51,7 +51,18 @@ interface nkr_chip_if (
   // Core clock cycles since time zero
   longint         cycle;
 
-  initial cycle = 0;
+  // Weight-ready events of the bound monitor, by bundle: the cycle of the
+  // write that made the bundle valid, and of its last pilot beat at ul_in
+  longint         ready_at        [256];
+  longint         ready_from      [256];
+
+  initial begin
+    cycle = 0;
+    foreach (ready_at[b]) begin
+      ready_at[b]   = -1;
+      ready_from[b] = -1;
+    end
+  end
   always @(posedge clk) cycle <= cycle + 1;
 
   // Idle inputs from time zero. The resets start high and the environment

@@ -817,6 +817,7 @@ package nkr_tb_pkg;
     int pos_slot = 0;
     bit watch_weights = 0;  // time every bundle of every pilot symbol
     longint weight_ready_max = -1;
+    longint weight_polled_max = -1;
     longint weight_poll_max = 0;
     longint weight_bundles = 0;
     real worst_err_db = -999.0;
@@ -1005,10 +1006,11 @@ package nkr_tb_pkg;
     endfunction
 
     // Weight-ready time of every bundle of a pilot symbol, from the cycle
-    // the last beat of the bundle's last pilot RE is taken to the end of the
-    // first APB read of BUNDLE_OK that counts the bundle. Bundles become
-    // valid in bundle order, so the count names them. The figure is an upper
-    // bound, high by at most the poll interval.
+    // the last beat of the bundle's last pilot RE is taken to the weight
+    // store's write that makes it valid, as the bound monitor saw them. The
+    // first APB read of BUNDLE_OK that counts the bundle gives the polled
+    // figure beside it, an upper bound high by at most the poll interval.
+    // Bundles become valid in bundle order, so the count names them.
     task timed_pilot(int at_sfn, int at_slot, int sym, int sc_lo, int sc_hi, int len);
       longint t0 = vif.cycle;
       int bundles = bundle_count();
@@ -1055,15 +1057,26 @@ package nkr_tb_pkg;
                          at_slot, sym, b));
           continue;
         end
-        ready = seen_at[b] - pilot_end[b];
+        if (vif.ready_at[b] < t0 || vif.ready_from[b] != pilot_end[b]) begin
+          fail($sformatf("sfn %0d slot %0d symbol %0d: bundle %0d has no exact weight-ready time (monitor %0d to %0d, last pilot beat %0d)",
+                         at_sfn, at_slot, sym, b, vif.ready_from[b], vif.ready_at[b],
+                         pilot_end[b]));
+          continue;
+        end
+        ready = vif.ready_at[b] - pilot_end[b];
         weight_bundles++;
         if (ready > weight_ready_max) weight_ready_max = ready;
-        if ($test$plusargs("verbose")) note($sformatf("bundle %0d weight ready %0d", b, ready));
+        if (seen_at[b] - pilot_end[b] > weight_polled_max)
+          weight_polled_max = seen_at[b] - pilot_end[b];
+        if ($test$plusargs("verbose")) begin
+          note($sformatf("bundle %0d weight ready %0d, polled %0d", b, ready,
+                         seen_at[b] - pilot_end[b]));
+        end
         if (sc.p >= 2 && ready > longint'(WEIGHT_DEADLINE)) begin
           fail($sformatf("bundle %0d weights ready %0d cycles after its last pilot RE, above 2 us",
                          b, ready));
         end
-        if (seen_at[b] >= next_re[b]) begin
+        if (vif.ready_at[b] >= next_re[b]) begin
           fail($sformatf("bundle %0d weights ready after the next symbol's first RE of it", b));
         end
       end
@@ -1200,8 +1213,9 @@ package nkr_tb_pkg;
                apb.longest);
       if (weight_ready_max >= 0) begin
         $display(
-            "FIGURES %s: weight ready within %0d cycles (%.0f ns) of the last pilot RE, %0d bundles, poll interval up to %0d cycles",
-            name, weight_ready_max, weight_ready_max * 2.0345, weight_bundles, weight_poll_max);
+            "FIGURES %s: weight ready within %0d cycles (%.0f ns) of the last pilot RE, %0d bundles, polled %0d cycles with a poll interval up to %0d cycles",
+            name, weight_ready_max, weight_ready_max * 2.0345, weight_bundles, weight_polled_max,
+            weight_poll_max);
       end
       if (nkr_dpi_model_figure(model, "bound_fail") > 0.0) begin
         fail(

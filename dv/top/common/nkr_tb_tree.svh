@@ -75,6 +75,8 @@ longint        tree_weight_max     = -1;
 longint        tree_weight_bundles = 0;
 longint        tree_poll_max       = 0;
 longint        tree_chip_weight    [CHIPS];
+longint        tree_exact_max      = -1;
+longint        tree_chip_exact     [CHIPS];
 longint        tree_other_out      [CHIPS];
 bit [63:0]     tree_digest;
 longint        tree_digest_res;
@@ -560,10 +562,11 @@ task automatic tree_poll(int c);
   tree_pollers--;
 endtask
 
-// Weight-ready time of every bundle of a pilot symbol, from the last beat of
-// the bundle's last pilot RE on any chip to the BUNDLE_OK read that counts it
-// on the last chip. Like the single-chip figure it is high by at most the
-// poll interval.
+// Weight-ready time of every bundle of a pilot symbol on every chip, from the
+// last beat of the bundle's last pilot RE at the chip's input to the weight
+// store's write that makes it valid there, as the chip's bound monitor saw
+// them. The polled figure runs to the BUNDLE_OK read that counts the bundle
+// on the last chip, high by at most the poll interval.
 task automatic tree_timed_pilot(int at_sfn, int at_slot, int sym, int sc_lo, int sc_hi, int len);
   longint t0 = u_harness.vchip[0].cycle;
   int bundles = env.bundle_count();
@@ -616,7 +619,24 @@ task automatic tree_timed_pilot(int at_sfn, int at_slot, int sym, int sc_lo, int
     if (ready < 0) continue;
     tree_weight_bundles++;
     if (ready > tree_weight_max) tree_weight_max = ready;
-    if ($test$plusargs("verbose")) env.note($sformatf("bundle %0d weight ready %0d", b, ready));
+
+    // Exact figure of every chip that counted the bundle
+    for (int c = 0; c < CHIPS; c++) begin
+      longint at = u_harness.vchip[c].ready_at[b];
+      longint from = u_harness.vchip[c].ready_from[b];
+      if (tree_poll_count[c] <= b) continue;
+      if (at < t0 || from < t0 || from > pilot_end[b]) begin
+        env.fail($sformatf("sfn %0d slot %0d symbol %0d: bundle %0d has no exact weight-ready time on chip %0d (monitor %0d to %0d, last pilot beat %0d)",
+                           at_sfn, at_slot, sym, b, c, from, at, pilot_end[b]));
+        continue;
+      end
+      if (at - from > tree_chip_exact[c]) tree_chip_exact[c] = at - from;
+      if (at - from > tree_exact_max) tree_exact_max = at - from;
+      if ($test$plusargs("verbose")) begin
+        env.note($sformatf("bundle %0d chip %0d weight ready %0d, polled %0d", b, c, at - from,
+                           tree_seen[c][b] - pilot_end[b]));
+      end
+    end
   end
 endtask
 
@@ -877,9 +897,13 @@ task automatic tree_finish(bit check_targets);
            tree_digest_res);
   if (tree_weight_max >= 0) begin
     string chips = "";
-    for (int c = 0; c < CHIPS; c++) chips = {chips, $sformatf(" %0d", tree_chip_weight[c])};
-    $display("FIGURES %s: weight ready of each chip's counted bundles, worst%s cycles", env.name,
-             chips);
+    string polled = "";
+    for (int c = 0; c < CHIPS; c++) begin
+      chips  = {chips, tree_exact_max < 0 ? " -" : $sformatf(" %0d", tree_chip_exact[c])};
+      polled = {polled, $sformatf(" %0d", tree_chip_weight[c])};
+    end
+    $display("FIGURES %s: weight ready of each chip's counted bundles, worst%s cycles, polled%s cycles",
+             env.name, chips, polled);
   end
   if (tree_own_monitor) begin
     $display("FIGURES %s: %0d REs marked under a fault, %0d of them flagged zeros, %0d MERGE_TO REs expected",
@@ -889,13 +913,18 @@ task automatic tree_finish(bit check_targets);
     $display("FIGURES %s: %0d DL REs sent, every chip's beats compared, %0d saturated beats, root DL latency max %0d cycles",
              env.name, tree_dl_sent, tree_dl_sat, tree_dl_latency_max);
   end
-  env.weight_ready_max = tree_weight_max;
+  env.weight_ready_max = tree_exact_max;
+  env.weight_polled_max = tree_weight_max;
   env.weight_bundles = tree_weight_bundles;
   env.weight_poll_max = tree_poll_max;
   env.drv.stall_cycles = tree_stalls;
   if (check_targets) begin
-    if (tree_weight_max > longint'(WEIGHT_DEADLINE))
+    // The polled bound decides only where no bundle was timed exactly
+    if (tree_exact_max > longint'(WEIGHT_DEADLINE))
       env.fail($sformatf("weights ready %0d cycles after the last pilot RE, above 2 us",
+                         tree_exact_max));
+    if (tree_exact_max < 0 && tree_weight_max > longint'(WEIGHT_DEADLINE))
+      env.fail($sformatf("weights ready within %0d cycles of the last pilot RE by the poll, above 2 us",
                          tree_weight_max));
     if (env.sb.latency_max > longint'(TREE_LATENCY_LIMIT))
       env.fail($sformatf("RE latency %0d cycles above %s", env.sb.latency_max,

@@ -12,17 +12,20 @@ dv/model/nkr_model.c
 dv/model/nkr_model_inv.c
 dv/model/nkr_model_ref.c
 dv/model/nkr_model_gen.c
+dv/model/nkr_inv_d_check.c
 dv/checkers/nkr_che_chk.sv
 dv/checkers/nkr_dl_chk.sv
 dv/checkers/nkr_fifo_chk.sv
 dv/checkers/nkr_gram_chk.sv
 dv/checkers/nkr_ing_chk.sv
 dv/checkers/nkr_inv_chk.sv
+dv/checkers/nkr_inv_d_chk.sv
 dv/checkers/nkr_link_chk.sv
 dv/checkers/nkr_mac_chk.sv
 dv/checkers/nkr_post_chk.sv
 dv/checkers/nkr_seq_chk.sv
 dv/checkers/nkr_wgen_chk.sv
 dv/checkers/nkr_wst_chk.sv
+dv/checkers/nkr_wready_mon.sv
 dv/top/tb_top.sv
 dv/model/nkr_model_dl.c

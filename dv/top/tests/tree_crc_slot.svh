@@ -66,8 +66,8 @@ task automatic test_tree_crc_slot();
   env.drain(100000);
   env.check_accuracy("slots 0 and 1");
 
-  $display("FIGURES %s: under replay across the slot boundary, weight ready max %0d cycles, RE latency max %0d cycles",
-           env.name, tree_weight_max, env.sb.latency_max);
+  $display("FIGURES %s: under replay across the slot boundary, weight ready max %0d cycles (polled %0d), RE latency max %0d cycles",
+           env.name, tree_exact_max, tree_weight_max, env.sb.latency_max);
   tree_check_chips((1 << TREE_ERR_LINK_CRC) | (1 << TREE_ERR_REPLAY));
   tree_finish(1'b0);
 endtask

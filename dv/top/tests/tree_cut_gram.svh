@@ -144,8 +144,9 @@ task automatic test_tree_cut_gram();
   env.drain();
   env.check_accuracy("slot 2");
 
-  $display("FIGURES %s: cut of %0d cycles from cycle %0d of the line, weight ready max %0d cycles, RE latency max %0d cycles",
-           env.name, cut_gram_cycles, cut_gram_at, tree_weight_max, env.sb.latency_max);
+  $display("FIGURES %s: cut of %0d cycles from cycle %0d of the line, weight ready max %0d cycles (polled %0d), RE latency max %0d cycles",
+           env.name, cut_gram_cycles, cut_gram_at, tree_exact_max, tree_weight_max,
+           env.sb.latency_max);
   tree_check_chips(allowed);
   tree_finish(1'b0);
 endtask

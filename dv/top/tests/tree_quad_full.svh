@@ -19,7 +19,9 @@ task automatic test_tree_quad_full();
   env.sc.p         = 2;
   env.sc.prb_first = 0;
   env.sc.prb_count = 273;
-  env.sc.bto       = WEIGHT_DEADLINE;
+  // CFG_BTO sits the store's decision window of NKR_WST_SLOTS + 4 cycles
+  // below 2 us, so a bundle stays valid only when it was ready within 2 us
+  env.sc.bto       = WEIGHT_DEADLINE - (NKR_PRBS / 2 + 8 + 4);
   if ($value$plusargs("bto=%d", env.sc.bto)) env.note($sformatf("CFG_BTO %0d", env.sc.bto));
   tree_pilots(0, 273 * 12);
 
