@@ -31,6 +31,8 @@ module nkr_ram_1r1w #(
   localparam MACRO_LAST = 3;
   localparam MACRO_OVERHEAD = 500;
 
+  // Run at elaboration only, so kept out of coverage
+  // verilator coverage_off
   function integer macro_words;
     input integer macro;
     case (macro)
@@ -89,6 +91,7 @@ module nkr_ram_1r1w #(
       end
     end
   endfunction
+  // verilator coverage_on
 
 `ifdef NKR_ASAP7_MACROS
   localparam FLOP_MAX_BITS = 4096;

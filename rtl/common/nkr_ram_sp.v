@@ -33,6 +33,8 @@ module nkr_ram_sp #(
   localparam MACRO_LAST = 6;
   localparam MACRO_OVERHEAD = 500;
 
+  // Run at elaboration only, so kept out of coverage
+  // verilator coverage_off
   function integer macro_words;
     input integer macro;
     case (macro)
@@ -100,6 +102,7 @@ module nkr_ram_sp #(
       end
     end
   endfunction
+  // verilator coverage_on
 
 `ifdef NKR_ASAP7_MACROS
   localparam FLOP_MAX_BITS = 4096;
