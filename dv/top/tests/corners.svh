@@ -3,6 +3,7 @@
 // ============================================================================
 // builds: a64_l16_c1
 // seeds: 1 2
+// accept: a64_l16_c1/2
 
 // Default scenario of the small cases
 task automatic corners_base();
