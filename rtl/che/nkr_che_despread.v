@@ -34,18 +34,12 @@ module nkr_che_despread #(
   localparam integer LAYER_QUAD_COUNT = NKR_LAYERS / 4;
   localparam [2:0] LAYER_QUADS = LAYER_QUAD_COUNT[2:0];
   localparam COMPONENTS = 2 * NKR_LANES;
-  localparam PRODUCT_W = 2 * NKR_SAMPLE_W;
-  localparam SUM_W = PRODUCT_W + 2;
-  localparam ROUNDED_W = SUM_W - 12;
   localparam ENERGY_LEAF_W = 2 * NKR_Z_W - 2;
   localparam LEVELS = 5;
   localparam ENERGY_W = ENERGY_LEAF_W + LEVELS;
   localparam NODES = 2 * COMPONENTS - 1;
   localparam OFFSET_W = 8;
   localparam BASE_W = OFFSET_W - 2;
-  localparam signed [SUM_W-1:0] ROUND_HALF = 1 << 11;
-  localparam signed [ROUNDED_W-1:0] Z_MAX = (1 << (NKR_Z_W - 1)) - 1;
-  localparam signed [ROUNDED_W-1:0] Z_MIN = -((1 << (NKR_Z_W - 1)) - 1);
 
   // ==========================================================================
   // Despread input z = sat19(rnd(conj(p) * y, 12))
@@ -63,52 +57,18 @@ module nkr_che_despread #(
   genvar lane;
   generate
     for (lane = 0; lane < NKR_LANES; lane = lane + 1) begin : g_lane
-      wire signed [NKR_SAMPLE_W-1:0] dsp_y_i_s1 = dsp_data_s1[lane*NKR_CSAMPLE_W+:NKR_SAMPLE_W];
-      wire signed [NKR_SAMPLE_W-1:0] dsp_y_q_s1 =
-          dsp_data_s1[lane*NKR_CSAMPLE_W+NKR_SAMPLE_W+:NKR_SAMPLE_W];
+      wire [NKR_Z_W-1:0] dsp_z_re_s4;
+      wire [NKR_Z_W-1:0] dsp_z_im_s4;
 
-      // s2: products
-      reg signed [PRODUCT_W-1:0] dsp_ii_s2;
-      reg signed [PRODUCT_W-1:0] dsp_qq_s2;
-      reg signed [PRODUCT_W-1:0] dsp_iq_s2;
-      reg signed [PRODUCT_W-1:0] dsp_qi_s2;
-
-      always @(posedge clk) begin
-        dsp_ii_s2 <= dsp_pilot_i_s1 * dsp_y_i_s1;
-        dsp_qq_s2 <= dsp_pilot_q_s1 * dsp_y_q_s1;
-        dsp_iq_s2 <= dsp_pilot_i_s1 * dsp_y_q_s1;
-        dsp_qi_s2 <= dsp_pilot_q_s1 * dsp_y_i_s1;
-      end
-
-      // s3: real and imaginary parts rounded
-      wire signed [SUM_W-1:0] dsp_ii_wide_s2 = {{2{dsp_ii_s2[PRODUCT_W-1]}}, dsp_ii_s2};
-      wire signed [SUM_W-1:0] dsp_qq_wide_s2 = {{2{dsp_qq_s2[PRODUCT_W-1]}}, dsp_qq_s2};
-      wire signed [SUM_W-1:0] dsp_iq_wide_s2 = {{2{dsp_iq_s2[PRODUCT_W-1]}}, dsp_iq_s2};
-      wire signed [SUM_W-1:0] dsp_qi_wide_s2 = {{2{dsp_qi_s2[PRODUCT_W-1]}}, dsp_qi_s2};
-      // The 12 rounded bits are dropped
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [SUM_W-1:0] dsp_re_s2 = dsp_ii_wide_s2 + dsp_qq_wide_s2 + ROUND_HALF;
-      wire signed [SUM_W-1:0] dsp_im_s2 = dsp_iq_wide_s2 - dsp_qi_wide_s2 + ROUND_HALF;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      reg signed [ROUNDED_W-1:0] dsp_re_s3;
-      reg signed [ROUNDED_W-1:0] dsp_im_s3;
-
-      always @(posedge clk) begin
-        dsp_re_s3 <= dsp_re_s2[SUM_W-1:12];
-        dsp_im_s3 <= dsp_im_s2[SUM_W-1:12];
-      end
-
-      // s4: saturation
-      reg [NKR_Z_W-1:0] dsp_z_re_s4;
-      reg [NKR_Z_W-1:0] dsp_z_im_s4;
-
-      always @(posedge clk) begin
-        dsp_z_re_s4 <= (dsp_re_s3 > Z_MAX) ? Z_MAX[NKR_Z_W-1:0] :
-                       (dsp_re_s3 < Z_MIN) ? Z_MIN[NKR_Z_W-1:0] : dsp_re_s3[NKR_Z_W-1:0];
-        dsp_z_im_s4 <= (dsp_im_s3 > Z_MAX) ? Z_MAX[NKR_Z_W-1:0] :
-                       (dsp_im_s3 < Z_MIN) ? Z_MIN[NKR_Z_W-1:0] : dsp_im_s3[NKR_Z_W-1:0];
-      end
+      nkr_che_dsp_lane u_lane (
+          .clk            (clk),
+          .lane_pilot_i_s1(dsp_pilot_i_s1),
+          .lane_pilot_q_s1(dsp_pilot_q_s1),
+          .lane_y_i_s1    (dsp_data_s1[lane*NKR_CSAMPLE_W+:NKR_SAMPLE_W]),
+          .lane_y_q_s1    (dsp_data_s1[lane*NKR_CSAMPLE_W+NKR_SAMPLE_W+:NKR_SAMPLE_W]),
+          .lane_z_re_s4   (dsp_z_re_s4),
+          .lane_z_im_s4   (dsp_z_im_s4)
+      );
 
       assign dsp_z_s4[(2*lane)*NKR_Z_W+:NKR_Z_W]   = dsp_z_re_s4;
       assign dsp_z_s4[(2*lane+1)*NKR_Z_W+:NKR_Z_W] = dsp_z_im_s4;

@@ -31,20 +31,9 @@ module nkr_che_est #(
   localparam CTX_W = 2;
   localparam SUM_W = 26;
   localparam RECIP_W = NKR_RECIP_N_W + 1;
-  localparam RECIP_LO_W = 12;
-  localparam RECIP_HI_W = RECIP_W - RECIP_LO_W;
-  localparam SUM_LO_W = 13;
-  localparam SUM_HI_W = SUM_W - SUM_LO_W;
-  localparam HH_PROD_W = SUM_HI_W + RECIP_HI_W + 1;
-  localparam HL_PROD_W = SUM_HI_W + RECIP_LO_W + 1;
-  localparam LH_PROD_W = SUM_LO_W + RECIP_HI_W + 2;
-  localparam LL_PROD_W = SUM_LO_W + RECIP_LO_W + 2;
   localparam FULL_W = SUM_W + RECIP_W + 1;
   localparam COMPONENTS = 2 * NKR_LAYERS * 2;
-  localparam SHIFTED_W = FULL_W - 19;
   localparam STAGES = 4;
-  localparam signed [SHIFTED_W-1:0] EST_MAX = NKR_EST_MAX;
-  localparam signed [SHIFTED_W-1:0] EST_MIN = -NKR_EST_MAX;
   localparam PAIR_W = 2 * NKR_ROW_W;
 
   // ==========================================================================
@@ -83,8 +72,6 @@ module nkr_che_est #(
   // ==========================================================================
   // h = sat18(rnd(S * RECIP, 26 - F)), one component a lane
   // ==========================================================================
-  // S and RECIP are each split in two, so that every multiply is at most
-  // 14 x 14 bits and the four products are summed in the next stage.
   wire [COMPONENTS*NKR_EST_W-1:0] est_h_e4;
   wire [COMPONENTS-1:0] est_clamp_e4;
   wire [2:0] est_scale_e1 = est_scale_q[0];
@@ -99,68 +86,16 @@ module nkr_che_est #(
   generate
     for (comp = 0; comp < COMPONENTS; comp = comp + 1) begin : g_comp
       localparam LAYER = (comp / 2) % NKR_LAYERS;
-      wire signed [SUM_W-1:0] est_sum_f2 = itm_sums_f2[comp*SUM_W+:SUM_W];
-      wire [RECIP_W-1:0] est_recip_f2 = itm_recip_f2[LAYER*RECIP_W+:RECIP_W];
-      wire signed [SUM_HI_W-1:0] est_sum_hi_f2 = est_sum_f2[SUM_W-1:SUM_LO_W];
-      wire signed [SUM_LO_W:0] est_sum_lo_f2 = {1'b0, est_sum_f2[SUM_LO_W-1:0]};
-      wire signed [RECIP_HI_W:0] est_recip_hi_f2 = {1'b0, est_recip_f2[RECIP_W-1:RECIP_LO_W]};
-      wire signed [RECIP_LO_W:0] est_recip_lo_f2 = {1'b0, est_recip_f2[RECIP_LO_W-1:0]};
 
-      // e1: partial products
-      reg signed [HH_PROD_W-1:0] est_hh_e1;
-      reg signed [HL_PROD_W-1:0] est_hl_e1;
-      reg signed [LH_PROD_W-1:0] est_lh_e1;
-      reg signed [LL_PROD_W-1:0] est_ll_e1;
-
-      always @(posedge clk) begin
-        est_hh_e1 <= est_sum_hi_f2 * est_recip_hi_f2;
-        est_hl_e1 <= est_sum_hi_f2 * est_recip_lo_f2;
-        est_lh_e1 <= est_sum_lo_f2 * est_recip_hi_f2;
-        est_ll_e1 <= est_sum_lo_f2 * est_recip_lo_f2;
-      end
-
-      // e2: full product with the rounding half
-      wire signed [FULL_W-1:0] est_hh_wide_e1 = {est_hh_e1, {(SUM_LO_W + RECIP_LO_W) {1'b0}}};
-      wire signed [FULL_W-1:0] est_hl_wide_e1 = {
-        {(FULL_W - HL_PROD_W - SUM_LO_W) {est_hl_e1[HL_PROD_W-1]}}, est_hl_e1, {SUM_LO_W{1'b0}}
-      };
-      wire signed [FULL_W-1:0] est_lh_wide_e1 = {
-        {(FULL_W - LH_PROD_W - RECIP_LO_W) {est_lh_e1[LH_PROD_W-1]}}, est_lh_e1, {RECIP_LO_W{1'b0}}
-      };
-      wire signed [FULL_W-1:0] est_ll_wide_e1 = {
-        {(FULL_W - LL_PROD_W) {est_ll_e1[LL_PROD_W-1]}}, est_ll_e1
-      };
-      reg signed [FULL_W-1:0] est_full_e2;
-
-      always @(posedge clk) begin
-        est_full_e2 <= est_hh_wide_e1 + est_hl_wide_e1 + est_lh_wide_e1 + est_ll_wide_e1 +
-            est_round_e1;
-      end
-
-      // e3: shift by s. The low 18 bits are always shifted out, because F
-      // is at most 7.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [FULL_W-1:0] est_shifted_e2 = est_full_e2 >>> (5'd26 - {2'b00, est_scale_e2});
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg signed [SHIFTED_W-1:0] est_value_e3;
-
-      always @(posedge clk) begin
-        est_value_e3 <= est_shifted_e2[SHIFTED_W-1:0];
-      end
-
-      // e4: saturation
-      reg [NKR_EST_W-1:0] est_h_q;
-      reg est_clamp_q;
-
-      always @(posedge clk) begin
-        est_h_q     <= (est_value_e3 > EST_MAX) ? EST_MAX[NKR_EST_W-1:0] :
-                       (est_value_e3 < EST_MIN) ? EST_MIN[NKR_EST_W-1:0] :
-                       est_value_e3[NKR_EST_W-1:0];
-        est_clamp_q <= est_value_e3 > EST_MAX || est_value_e3 < EST_MIN;
-      end
-
-      assign est_h_e4[comp*NKR_EST_W+:NKR_EST_W] = est_h_q;
-      assign est_clamp_e4[comp] = est_clamp_q;
+      nkr_che_est_comp u_comp (
+          .clk          (clk),
+          .comp_sum_f2  (itm_sums_f2[comp*SUM_W+:SUM_W]),
+          .comp_recip_f2(itm_recip_f2[LAYER*RECIP_W+:RECIP_W]),
+          .comp_round_e1(est_round_e1),
+          .comp_scale_e2(est_scale_e2),
+          .comp_h_e4    (est_h_e4[comp*NKR_EST_W+:NKR_EST_W]),
+          .comp_clamp_e4(est_clamp_e4[comp])
+      );
     end
   endgenerate
 

@@ -30,21 +30,14 @@ module nkr_che_resid #(
   localparam SUM_W = 26;
   localparam HALF_W = 13;
   localparam RECIP_W = NKR_RECIP_N_W + 1;
-  localparam RECIP_LO_W = 12;
-  localparam RECIP_HI_W = RECIP_W - RECIP_LO_W;
   localparam TERMS = 2 * NKR_LAYERS;
   localparam SQ_HH_W = 2 * HALF_W;
   localparam SQ_HL_W = 2 * HALF_W + 1;
   localparam SQ_LL_W = 2 * HALF_W + 2;
   localparam ENERGY_W = 2 * SUM_W;
-  localparam X_HALF_W = ENERGY_W / 2;
-  localparam X_QUARTER_W = X_HALF_W / 2;
-  localparam QPROD_W = X_QUARTER_W + RECIP_HI_W;
-  localparam TERM_FULL_W = NKR_RESID_W + 24;
   localparam LEVELS = $clog2(TERMS);
   localparam NODES = 2 * TERMS - 1;
   localparam TAG_STAGES = 7 + LEVELS;
-  localparam [TERM_FULL_W-1:0] ROUND_HALF = 1 << 23;
 
   // ==========================================================================
   // Item tags, r1 to the end of the tree
@@ -147,66 +140,15 @@ module nkr_che_resid #(
         rsd_energy_r3 <= rsd_energy_r2[ENERGY_W-1:0];
       end
 
-      // r4: partial products of |S|^2 * RECIP, |S|^2 in quarters
-      wire [RECIP_W-1:0] rsd_recip_r3_one = rsd_recip_r3[LAYER*RECIP_W+:RECIP_W];
-      wire [RECIP_W-RECIP_LO_W-1:0] rsd_r_hi_r3 = rsd_recip_r3_one[RECIP_W-1:RECIP_LO_W];
-      wire [RECIP_LO_W-1:0] rsd_r_lo_r3 = rsd_recip_r3_one[RECIP_LO_W-1:0];
-      reg [4*QPROD_W-1:0] rsd_ph_r4;
-      reg [4*QPROD_W-1:0] rsd_pl_r4;
-      integer quarter;
+      // r4 to r6: the term
+      wire [NKR_RESID_W-1:0] rsd_term_q;
 
-      always @(posedge clk) begin
-        for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
-          rsd_ph_r4[quarter*QPROD_W+:QPROD_W] <= {{(QPROD_W - X_QUARTER_W) {1'b0}},
-              rsd_energy_r3[quarter*X_QUARTER_W+:X_QUARTER_W]} *
-              {{(QPROD_W - RECIP_HI_W) {1'b0}}, rsd_r_hi_r3};
-          rsd_pl_r4[quarter*QPROD_W+:QPROD_W] <= {{(QPROD_W - X_QUARTER_W) {1'b0}},
-              rsd_energy_r3[quarter*X_QUARTER_W+:X_QUARTER_W]} *
-              {{(QPROD_W - RECIP_LO_W) {1'b0}}, rsd_r_lo_r3};
-        end
-      end
-
-      // r5: two sums of four products, the upper one with the rounding half
-      wire [QPROD_W-1:0] rsd_ph3_r4 = rsd_ph_r4[3*QPROD_W+:QPROD_W];
-      wire [QPROD_W-1:0] rsd_pl3_r4 = rsd_pl_r4[3*QPROD_W+:QPROD_W];
-      wire [QPROD_W-1:0] rsd_ph2_r4 = rsd_ph_r4[2*QPROD_W+:QPROD_W];
-      wire [QPROD_W-1:0] rsd_pl2_r4 = rsd_pl_r4[2*QPROD_W+:QPROD_W];
-      wire [QPROD_W-1:0] rsd_ph1_r4 = rsd_ph_r4[QPROD_W+:QPROD_W];
-      wire [QPROD_W-1:0] rsd_pl1_r4 = rsd_pl_r4[QPROD_W+:QPROD_W];
-      wire [QPROD_W-1:0] rsd_ph0_r4 = rsd_ph_r4[0+:QPROD_W];
-      wire [QPROD_W-1:0] rsd_pl0_r4 = rsd_pl_r4[0+:QPROD_W];
-      wire [TERM_FULL_W-1:0] rsd_upper_r4 =
-          {{(TERM_FULL_W - QPROD_W - 3 * X_QUARTER_W - RECIP_LO_W) {1'b0}}, rsd_ph3_r4,
-           {(3 * X_QUARTER_W + RECIP_LO_W) {1'b0}}} +
-          {{(TERM_FULL_W - QPROD_W - 3 * X_QUARTER_W) {1'b0}}, rsd_pl3_r4,
-           {(3 * X_QUARTER_W) {1'b0}}} +
-          {{(TERM_FULL_W - QPROD_W - 2 * X_QUARTER_W - RECIP_LO_W) {1'b0}}, rsd_ph2_r4,
-           {(2 * X_QUARTER_W + RECIP_LO_W) {1'b0}}} +
-          {{(TERM_FULL_W - QPROD_W - 2 * X_QUARTER_W) {1'b0}}, rsd_pl2_r4,
-           {(2 * X_QUARTER_W) {1'b0}}} + ROUND_HALF;
-      wire [TERM_FULL_W-1:0] rsd_lower_r4 =
-          {{(TERM_FULL_W - QPROD_W - X_QUARTER_W - RECIP_LO_W) {1'b0}}, rsd_ph1_r4,
-           {(X_QUARTER_W + RECIP_LO_W) {1'b0}}} +
-          {{(TERM_FULL_W - QPROD_W - X_QUARTER_W) {1'b0}}, rsd_pl1_r4, {X_QUARTER_W{1'b0}}} +
-          {{(TERM_FULL_W - QPROD_W - RECIP_LO_W) {1'b0}}, rsd_ph0_r4, {RECIP_LO_W{1'b0}}} +
-          {{(TERM_FULL_W - QPROD_W) {1'b0}}, rsd_pl0_r4};
-      reg [TERM_FULL_W-1:0] rsd_upper_r5;
-      reg [TERM_FULL_W-1:0] rsd_lower_r5;
-
-      always @(posedge clk) begin
-        rsd_upper_r5 <= rsd_upper_r4;
-        rsd_lower_r5 <= rsd_lower_r4;
-      end
-
-      // r6: rounded term, the rounded bits below 24 are dropped
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [TERM_FULL_W-1:0] rsd_full_r5 = rsd_upper_r5 + rsd_lower_r5;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg  [NKR_RESID_W-1:0] rsd_term_q;
-
-      always @(posedge clk) begin
-        rsd_term_q <= rsd_full_r5[TERM_FULL_W-1:24];
-      end
+      nkr_che_resid_scale u_scale (
+          .clk            (clk),
+          .scale_energy_r3(rsd_energy_r3),
+          .scale_recip_r3 (rsd_recip_r3[LAYER*RECIP_W+:RECIP_W]),
+          .scale_term_r6  (rsd_term_q)
+      );
 
       assign rsd_term_r6[term*NKR_RESID_W+:NKR_RESID_W] = rsd_term_q;
     end

@@ -41,18 +41,11 @@ module nkr_dl_out #(
   // ==========================================================================
   localparam S_W = 2 * NKR_EST_W + 5;
   localparam C_W = NKR_SAMPLE_W;
-  localparam PROD_W = S_W + C_W;
-  localparam Z_W = PROD_W + 1;
-  localparam OUT_SHIFT = 30;
-  localparam R_W = Z_W - OUT_SHIFT;
   localparam OUT_ADDR_W = $clog2(OUT_DEPTH);
   localparam FIFO_W = NKR_BEAT_W + NKR_DL_OUT_USER_W + 1;
   localparam DL_FL_SAT = 3;
 
   localparam [31:0] CAL_UNITY = 32'h0000_4000;
-  localparam [Z_W-1:0] ROUND_HALF = {{(Z_W - OUT_SHIFT) {1'b0}}, 1'b1, {(OUT_SHIFT - 1) {1'b0}}};
-  localparam [NKR_SAMPLE_W-1:0] OUT_POS = NKR_SAMPLE_MAX;
-  localparam [NKR_SAMPLE_W-1:0] OUT_NEG = {1'b1, {(NKR_SAMPLE_W - 2) {1'b0}}, 1'b1};
   localparam integer BEATS_LESS_ONE = NKR_BEATS - 1;
   localparam [NKR_BEAT_IDX_W-1:0] BEAT_LAST = BEATS_LESS_ONE[NKR_BEAT_IDX_W-1:0];
 
@@ -136,24 +129,8 @@ module nkr_dl_out #(
   genvar lane;
   generate
     for (lane = 0; lane < NKR_LANES; lane = lane + 1) begin : g_lane
-      reg signed  [   S_W-1:0] dl_c1_sre_q;
-      reg signed  [   S_W-1:0] dl_c1_sim_q;
-      reg signed  [   C_W-1:0] dl_c1_cre_q;
-      reg signed  [   C_W-1:0] dl_c1_cim_q;
-      reg signed  [PROD_W-1:0] dl_c2_rr_q;
-      reg signed  [PROD_W-1:0] dl_c2_ii_q;
-      reg signed  [PROD_W-1:0] dl_c2_ri_q;
-      reg signed  [PROD_W-1:0] dl_c2_ir_q;
-      reg signed  [   R_W-1:0] dl_c3_re_q;
-      reg signed  [   R_W-1:0] dl_c3_im_q;
-      reg         [      31:0] dl_coef;
-
-      // The low bits only carry the rounding into the kept part
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [   Z_W-1:0] dl_c2_re = dl_c2_rr_q - dl_c2_ii_q + $signed(ROUND_HALF);
-      wire signed [   Z_W-1:0] dl_c2_im = dl_c2_ri_q + dl_c2_ir_q + $signed(ROUND_HALF);
-      /* verilator lint_on UNUSEDSIGNAL */
-      integer                  beat;
+      reg [31:0] dl_coef;
+      integer    beat;
 
       always @(*) begin
         dl_coef = 32'd0;
@@ -164,40 +141,16 @@ module nkr_dl_out #(
         end
       end
 
-      always @(posedge clk) begin
-        if (mac_dl_valid) begin
-          dl_c1_sre_q <= mac_dl_sum[lane*2*S_W+:S_W];
-          dl_c1_sim_q <= mac_dl_sum[lane*2*S_W+S_W+:S_W];
-          dl_c1_cre_q <= dl_coef[C_W-1:0];
-          dl_c1_cim_q <= dl_coef[2*C_W-1:C_W];
-        end
-        if (dl_c1_v_q) begin
-          dl_c2_rr_q <= dl_c1_cre_q * dl_c1_sre_q;
-          dl_c2_ii_q <= dl_c1_cim_q * dl_c1_sim_q;
-          dl_c2_ri_q <= dl_c1_cre_q * dl_c1_sim_q;
-          dl_c2_ir_q <= dl_c1_cim_q * dl_c1_sre_q;
-        end
-        if (dl_c2_v_q) begin
-          dl_c3_re_q <= dl_c2_re[Z_W-1:OUT_SHIFT];
-          dl_c3_im_q <= dl_c2_im[Z_W-1:OUT_SHIFT];
-        end
-      end
-
-      wire signed [R_W-1:0] dl_re_r = dl_c3_re_q;
-      wire signed [R_W-1:0] dl_im_r = dl_c3_im_q;
-      wire signed [R_W-1:0] dl_pos = {{(R_W - NKR_SAMPLE_W) {1'b0}}, OUT_POS};
-      wire dl_re_hi = dl_re_r > dl_pos;
-      wire dl_re_lo = dl_re_r < -dl_pos;
-      wire dl_im_hi = dl_im_r > dl_pos;
-      wire dl_im_lo = dl_im_r < -dl_pos;
-
-      wire [NKR_SAMPLE_W-1:0] dl_re_o = dl_re_hi ? OUT_POS : (dl_re_lo ? OUT_NEG
-          : dl_re_r[NKR_SAMPLE_W-1:0]);
-      wire [NKR_SAMPLE_W-1:0] dl_im_o = dl_im_hi ? OUT_POS : (dl_im_lo ? OUT_NEG
-          : dl_im_r[NKR_SAMPLE_W-1:0]);
-
-      assign dl_out_data[lane*NKR_CSAMPLE_W+:NKR_CSAMPLE_W] = {dl_im_o, dl_re_o};
-      assign dl_lane_sat[lane] = dl_re_hi || dl_re_lo || dl_im_hi || dl_im_lo;
+      nkr_dl_lane u_lane (
+          .clk         (clk),
+          .lane_v_c0   (mac_dl_valid),
+          .lane_v_c1   (dl_c1_v_q),
+          .lane_v_c2   (dl_c2_v_q),
+          .lane_sum_c0 (mac_dl_sum[lane*2*S_W+:2*S_W]),
+          .lane_coef_c0(dl_coef[2*C_W-1:0]),
+          .lane_data_c3(dl_out_data[lane*NKR_CSAMPLE_W+:NKR_CSAMPLE_W]),
+          .lane_sat_c3 (dl_lane_sat[lane])
+      );
     end
   endgenerate
 

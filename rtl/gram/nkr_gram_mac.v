@@ -32,8 +32,6 @@ module nkr_gram_mac #(
   localparam GRAM_LEFT_W = GRAM_BEAT_W + 1;
   localparam GRAM_SCALARS = 2 * NKR_ENTRIES;
   localparam GRAM_SHADOW_W = NKR_GB_BEATS * GRAM_BODY_W;
-  localparam GRAM_PROD_W = 2 * NKR_EST_W;
-  localparam GRAM_PSUM_W = GRAM_PROD_W + 1;
 
   localparam integer GRAM_LEFT_FULL_I = NKR_GB_BEATS;
   localparam [GRAM_LEFT_W-1:0] GRAM_LEFT_FULL = GRAM_LEFT_FULL_I[GRAM_LEFT_W-1:0];
@@ -133,66 +131,21 @@ module nkr_gram_mac #(
       for (j = i; j < NKR_LAYERS; j = j + 1) begin : g_col
         localparam ENTRY = i * NKR_LAYERS - (i * (i - 1)) / 2 + (j - i);
 
-        wire signed [NKR_EST_W-1:0] gram_hi_re = gram_row_s1[NKR_WORD_W*i+:NKR_EST_W];
-        wire signed [NKR_EST_W-1:0] gram_hi_im = gram_row_s1[NKR_WORD_W*i+NKR_EST_W+:NKR_EST_W];
-        wire signed [NKR_EST_W-1:0] gram_hj_re = gram_row_s1[NKR_WORD_W*j+:NKR_EST_W];
-        wire signed [NKR_EST_W-1:0] gram_hj_im = gram_row_s1[NKR_WORD_W*j+NKR_EST_W+:NKR_EST_W];
-
-        reg signed [GRAM_PROD_W-1:0] gram_rr_s2;
-        reg signed [GRAM_PROD_W-1:0] gram_ii_s2;
-        reg signed [GRAM_PSUM_W-1:0] gram_re_s3;
-        reg signed [NKR_GRAM_W-1:0] gram_re_q;
-        wire signed [NKR_GRAM_W-1:0] gram_re_base = gram_first_s3 ? {NKR_GRAM_W{1'b0}} : gram_re_q;
-        wire signed [NKR_GRAM_W-1:0] gram_re_next = gram_re_base + $signed(
-            {{(NKR_GRAM_W - GRAM_PSUM_W) {gram_re_s3[GRAM_PSUM_W-1]}}, gram_re_s3}
+        nkr_gram_cmac #(
+            .DIAG(i == j)
+        ) u_cmac (
+            .clk          (clk),
+            .cmac_v_s1    (gram_v_s1),
+            .cmac_v_s2    (gram_v_s2),
+            .cmac_v_s3    (gram_v_s3),
+            .cmac_first_s3(gram_first_s3),
+            .cmac_hi_re_s1(gram_row_s1[NKR_WORD_W*i+:NKR_EST_W]),
+            .cmac_hi_im_s1(gram_row_s1[NKR_WORD_W*i+NKR_EST_W+:NKR_EST_W]),
+            .cmac_hj_re_s1(gram_row_s1[NKR_WORD_W*j+:NKR_EST_W]),
+            .cmac_hj_im_s1(gram_row_s1[NKR_WORD_W*j+NKR_EST_W+:NKR_EST_W]),
+            .cmac_re_next (gram_sum_next[(2*ENTRY)*NKR_GRAM_W+:NKR_GRAM_W]),
+            .cmac_im_next (gram_sum_next[(2*ENTRY+1)*NKR_GRAM_W+:NKR_GRAM_W])
         );
-
-        always @(posedge clk) begin
-          if (gram_v_s1) begin
-            gram_rr_s2 <= gram_hi_re * gram_hj_re;
-            gram_ii_s2 <= gram_hi_im * gram_hj_im;
-          end
-          if (gram_v_s2) begin
-            gram_re_s3 <= $signed({gram_rr_s2[GRAM_PROD_W-1], gram_rr_s2}) +
-                $signed({gram_ii_s2[GRAM_PROD_W-1], gram_ii_s2});
-          end
-          if (gram_v_s3) begin
-            gram_re_q <= gram_re_next;
-          end
-        end
-
-        assign gram_sum_next[(2*ENTRY)*NKR_GRAM_W+:NKR_GRAM_W] = gram_re_next;
-
-        if (i == j) begin : g_diag
-          // Diagonal entries are real
-          assign gram_sum_next[(2*ENTRY+1)*NKR_GRAM_W+:NKR_GRAM_W] = {NKR_GRAM_W{1'b0}};
-        end else begin : g_off
-          reg signed [GRAM_PROD_W-1:0] gram_ri_s2;
-          reg signed [GRAM_PROD_W-1:0] gram_ir_s2;
-          reg signed [GRAM_PSUM_W-1:0] gram_im_s3;
-          reg signed [NKR_GRAM_W-1:0] gram_im_q;
-          wire signed [ NKR_GRAM_W-1:0] gram_im_base = gram_first_s3 ? {NKR_GRAM_W{1'b0}} :
-              gram_im_q;
-          wire signed [NKR_GRAM_W-1:0] gram_im_next = gram_im_base + $signed(
-              {{(NKR_GRAM_W - GRAM_PSUM_W) {gram_im_s3[GRAM_PSUM_W-1]}}, gram_im_s3}
-          );
-
-          always @(posedge clk) begin
-            if (gram_v_s1) begin
-              gram_ri_s2 <= gram_hi_re * gram_hj_im;
-              gram_ir_s2 <= gram_hi_im * gram_hj_re;
-            end
-            if (gram_v_s2) begin
-              gram_im_s3 <= $signed({gram_ri_s2[GRAM_PROD_W-1], gram_ri_s2}) -
-                  $signed({gram_ir_s2[GRAM_PROD_W-1], gram_ir_s2});
-            end
-            if (gram_v_s3) begin
-              gram_im_q <= gram_im_next;
-            end
-          end
-
-          assign gram_sum_next[(2*ENTRY+1)*NKR_GRAM_W+:NKR_GRAM_W] = gram_im_next;
-        end
       end
     end
   endgenerate

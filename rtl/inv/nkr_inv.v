@@ -161,9 +161,11 @@ module nkr_inv #(
   genvar gk;
   generate
     for (gk = 0; gk < N; gk = gk + 1) begin : g_step
+      localparam integer STEP_I = gk;
+      localparam [4:0] STEP = STEP_I[4:0];
+
       nkr_inv_stage #(
           .N     (N),
-          .STAGE (gk),
           .MANT_W(MANT_W),
           .EXP_W (EXP_W),
           .AUX_W (AUX_W),
@@ -175,6 +177,7 @@ module nkr_inv #(
           .clk              (clk),
           .rst_n            (rst_n),
           .en               (en),
+          .step_index       (STEP),
           .in_valid         (sc_valid[gk]),
           .in_first         (sc_first[gk]),
           .in_row           (sc_row[gk]),

@@ -11,7 +11,6 @@
 (* keep_hierarchy *)
 module nkr_inv_stage #(
     parameter N      = 16,
-    parameter STAGE  = 0,
     parameter MANT_W = 24,
     parameter EXP_W  = 10,
     parameter AUX_W  = 5,
@@ -23,6 +22,9 @@ module nkr_inv_stage #(
     input clk,
     input rst_n,
     input en,
+
+    // Index of this step, a port so that every step is the same module
+    input [4:0] step_index,
 
     // Input stream
     input                                       in_valid,
@@ -92,8 +94,6 @@ module nkr_inv_stage #(
   localparam integer NORM_ALIGN = THR_W - MANT_W + 2;
   localparam signed [HE_W-1:0] PIV_ALIGN = NORM_ALIGN[HE_W-1:0];
   localparam signed [HE_W-1:0] HE_ZERO = 0;
-  localparam integer STAGE_I = STAGE;
-  localparam [4:0] STAGE_K = STAGE_I[4:0];
 
   // Parameter check
   generate
@@ -174,7 +174,7 @@ module nkr_inv_stage #(
       ((piv_norm_exp == piv_clamp_exp) && (piv_norm < in_hd_clamp_mant));
   wire piv_below_near = !piv_pos || (piv_norm_exp < in_hd_near_exp) ||
       ((piv_norm_exp == in_hd_near_exp) && (piv_norm < in_hd_near_mant));
-  wire piv_active = (STAGE_K < in_hd_keff);
+  wire piv_active = (step_index < in_hd_keff);
   wire piv_clamp = piv_active && piv_below_clamp;
   wire piv_flag_near = piv_active && in_hd_near_en && piv_below_near;
 

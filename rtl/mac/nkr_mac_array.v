@@ -65,24 +65,21 @@ module nkr_mac_array #(
           end
         end
 
-        wire signed [   MAC_W_W-1:0] mac_w_re_s1 = mac_w_s1[MAC_W_W-1:0];
-        wire signed [   MAC_W_W-1:0] mac_w_im_s1 = mac_w_s1[NKR_MU_CW-1:MAC_W_W];
-        wire signed [  MAC_OP_W-1:0] mac_d_re_s1 = mac_d_s1[MAC_OP_W-1:0];
-        wire signed [  MAC_OP_W-1:0] mac_d_im_s1 = mac_d_s1[NKR_WORD_W-1:MAC_OP_W];
+        wire [MAC_PROD_W-1:0] mac_rr_s2;
+        wire [MAC_PROD_W-1:0] mac_ii_s2;
+        wire [MAC_PROD_W-1:0] mac_ri_s2;
+        wire [MAC_PROD_W-1:0] mac_ir_s2;
 
-        reg signed  [MAC_PROD_W-1:0] mac_rr_s2;
-        reg signed  [MAC_PROD_W-1:0] mac_ii_s2;
-        reg signed  [MAC_PROD_W-1:0] mac_ri_s2;
-        reg signed  [MAC_PROD_W-1:0] mac_ir_s2;
-
-        always @(posedge clk) begin
-          if (mac_v_s1) begin
-            mac_rr_s2 <= mac_w_re_s1 * mac_d_re_s1;
-            mac_ii_s2 <= mac_w_im_s1 * mac_d_im_s1;
-            mac_ri_s2 <= mac_w_re_s1 * mac_d_im_s1;
-            mac_ir_s2 <= mac_w_im_s1 * mac_d_re_s1;
-          end
-        end
+        nkr_mac_cmac u_cmac (
+            .clk       (clk),
+            .cmac_v_s1 (mac_v_s1),
+            .cmac_w_s1 (mac_w_s1),
+            .cmac_d_s1 (mac_d_s1),
+            .cmac_rr_s2(mac_rr_s2),
+            .cmac_ii_s2(mac_ii_s2),
+            .cmac_ri_s2(mac_ri_s2),
+            .cmac_ir_s2(mac_ir_s2)
+        );
 
         assign mac_prod_rr_s2[CMAC*MAC_PROD_W+:MAC_PROD_W] = mac_rr_s2;
         assign mac_prod_ii_s2[CMAC*MAC_PROD_W+:MAC_PROD_W] = mac_ii_s2;
