@@ -99,11 +99,13 @@ CI_RUNS     := $(patsubst ci/%,%,$(filter ci/%,$(RUNS)))
 
 # make -j starts the runs, and the builds they need, in the order of this
 # list. The longest runs go first, then the other runs of the slowest builds,
-# so that short runs fill the end. The lists hold measured figures and only
-# set the order.
+# so that short runs fill the end. SLOW_BUILDS holds the top-level builds by
+# the CPU time of their Verilator step, which runs on one core, and make ci
+# starts these builds first. The lists hold measured figures and only set
+# the order.
 SLOW_TESTS  := accuracy che reconfig frame_wrap tree_drop tree_identity tree_quad edge_bundles \
                bad_input corners
-SLOW_BUILDS := a128_l16_c1 a16_l8_c4 a16_l4_c4 a64_l16_c2 a32_l8_c2 a16_l4_c2 a64_l16_c1
+SLOW_BUILDS := a64_l16_c2 a128_l16_c1 a16_l8_c4 a16_l4_c4 a32_l8_c2 a64_l16_c1 a16_l4_c2 a16_l4_c1
 runs_on      = $(foreach run,$(2),$(if $(filter $(1),$(word 2,$(subst /, ,$(run)))),$(run)))
 SLOW_RUNS   := $(foreach test,$(SLOW_TESTS),$(filter $(test)/%,$(CI_RUNS)))
 SLOW_RUNS   += $(foreach build,$(SLOW_BUILDS),$(filter-out $(SLOW_RUNS),$(call runs_on,$(build),$(CI_RUNS))))
@@ -119,7 +121,7 @@ run_test    = $(word 1,$(subst /, ,$(1)))
 runs_of     = $(foreach run,$(2),$(if $(filter $(1),$(call run_test,$(run))),$(run)))
 run_build   = $(strip $(if $(filter $(call run_test,$(1)),$(UNIT_TESTS)), \
   $(BUILD_DIR)/unit/$(call run_test,$(1))/$(word 2,$(subst /, ,$(1))), \
-  $(BUILD_DIR)/top/$(word 2,$(subst /, ,$(1)))))
+  $(if $(filter $(1),$(COVERAGE_RUNS)),$(COVERAGE_DIR),$(BUILD_DIR))/top/$(word 2,$(subst /, ,$(1)))))
 
 # The C++ of each build is compiled by a make of its own under this make's
 # job server. C and C++ sources include project headers by their path from
@@ -155,8 +157,14 @@ test-%: $$(call run_results,$$(call runs_of,$$*,$$(CI_RUNS) $$(ACCEPT_RUNS))) \
 	@$(if $^,,echo "No test or unit named $*" >&2; exit 1)
 	@$(call summarize,$^)
 
+# A CI run of a coverage build (section Coverage) writes its coverage data as
+# well, so that test and coverage share the run.
 $(BUILD_DIR)/test/%/result: $$(call run_build,$$*)/build.log FORCE
-	@dv/bin/run_test $* $(call run_build,$*) $(@D) $(KNOWN_FAILURES)
+	@rm -f $(@D)/coverage.dat $(@D)/coverage.dat.gz
+	@$(if $(filter $*,$(COVERAGE_RUNS)),NKR_TEST_TIMEOUT=$(COVERAGE_TIMEOUT) \
+	  NKR_RUN_ARGS=+verilator+coverage+file+$(@D)/coverage.dat) \
+	  dv/bin/run_test $* $(call run_build,$*) $(@D) $(KNOWN_FAILURES)
+	@if [[ -f $(@D)/coverage.dat ]]; then gzip -f $(@D)/coverage.dat; fi
 
 $(BUILD_DIR)/top/%/build.log: FORCE
 	@dv/bin/build_tb top $* $(@D)
@@ -195,7 +203,8 @@ mutants: $(call run_results,$(MUTANT_BASE)) $(MUTANTS:%=$(BUILD_DIR)/mutants/%/r
 	@dv/mutants/report $(BUILD_DIR)/mutants $(call run_results,$(MUTANT_BASE))
 
 # Each mutant waits for the unmutated build of its unit, so that ccache can
-# serve the C++ files that the mutation leaves unchanged.
+# serve the C++ files that the mutation leaves unchanged. A mutant build of
+# wst took 18 s of CPU time and the whole build 125 s.
 MUTANT_PAIRS   := $(shell awk -F'\t' '/^M[0-9]/ { print $$1 ":" $$8 }' $(MUTANT_TABLE) 2>/dev/null)
 mutant_unit     = $(patsubst $(1):%,%,$(filter $(1):%,$(MUTANT_PAIRS)))
 mutant_base     = $(call run_build,$(firstword $(call runs_of,$(call mutant_unit,$(1)),$(MUTANT_BASE))))
@@ -209,12 +218,13 @@ mutants-draw:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# The CI runs of the builds below, run again on a coverage build of each.
-# Every unit is placed in both, and only the two-chip build has its tree
-# port in use. Instances of a module count as one, so a point is covered when
-# any instance reaches it. The floors follow the requirements: 90% of lines
-# and of branches, and every cover point of the bound checkers.
-COVERAGE_BUILDS := a16_l4_c1 a16_l4_c2
+# The CI runs of the builds below run on a coverage build of each, for test
+# and coverage alike. Every unit is placed in both, and only the two-chip
+# build has its tree port in use. Instances of a module count as one, so a
+# point is covered when any instance reaches it. The floors follow the
+# requirements: 90% of lines and of branches, and every cover point of the
+# bound checkers.
+COVERAGE_BUILDS := a16_l4_c1 a16_l4_c2 a16_l8_c4
 COVERAGE_DIR    := $(BUILD_DIR)/coverage
 COVERAGE_RUNS   := $(foreach build,$(COVERAGE_BUILDS),$(call runs_on,$(build),$(CI_RUNS)))
 COVERAGE_UNITS  := ing che seq wst gram inv wgen mac post dl link common top
@@ -231,9 +241,9 @@ VERILATOR_COV   ?= verilator_coverage
 
 # The data file of each run, about 1 MB, is kept compressed because the CI
 # disk is small.
-COVERAGE_DATA := $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/coverage.dat.gz)
+COVERAGE_DATA := $(COVERAGE_RUNS:%=$(BUILD_DIR)/test/%/coverage.dat.gz)
 
-coverage: $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/result)
+coverage: $(call run_results,$(COVERAGE_RUNS))
 	@status=0; $(call summarize,$^) || status=1; \
 	  for file in $(COVERAGE_DATA); do \
 	    [[ -f $$file ]] || { echo "FAIL coverage: $$file is missing"; status=1; }; done; \
@@ -244,12 +254,6 @@ coverage: $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/result)
 	    > $(COVERAGE_DIR)/coverage.txt || status=1; \
 	  cat $(COVERAGE_DIR)/coverage.txt; rm -f $(COVERAGE_DIR)/coverage.dat $(COVERAGE_DATA); \
 	  exit $$status
-
-$(COVERAGE_DIR)/%/result: $$(COVERAGE_DIR)/top/$$(word 2,$$(subst /, ,$$*))/build.log FORCE
-	@rm -f $(@D)/coverage.dat.gz
-	@NKR_TEST_TIMEOUT=$(COVERAGE_TIMEOUT) NKR_RUN_ARGS=+verilator+coverage+file+$(@D)/coverage.dat \
-	  dv/bin/run_test $* $(COVERAGE_DIR)/top/$(word 2,$(subst /, ,$*)) $(@D) $(KNOWN_FAILURES)
-	@if [[ -f $(@D)/coverage.dat ]]; then gzip -f $(@D)/coverage.dat; fi
 
 # Only the kinds with a floor are collected. --coverage adds toggle,
 # expression and FSM points, which made each run five times slower and
@@ -333,13 +337,14 @@ SYNTH_ROWS  := $(SYNTH_UNITS:%=$(SYNTH_DIR)/rows/%)
 
 synth_layers = $(or $(SYNTH_LAYERS_$(1)),16)
 synth_flow   = $(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYNTH_DIR)) \
-  DESIGN_NAME=nkr_$(1) NKR_LAYERS=$(call synth_layers,$(1)) FLOW_VARIANT=l$(call synth_layers,$(1))
+  DESIGN_NAME=nkr_$(1) NKR_LAYERS=$(call synth_layers,$(1)) FLOW_VARIANT=l$(call synth_layers,$(1)) \
+  NKR_SYNTH_HIER=1
 synth_report = $(SYNTH_DIR)/reports/asap7/nkr_$(1)/l$(call synth_layers,$(1))
 
 synth: $(SYNTH_ROWS)
-	@printf "%-6s %6s %9s %8s %6s %12s %8s %8s %8s %8s %8s %8s %7s %7s %9s %8s\n" unit layers \
-	  cells regs macros area_um2 raw_ps wns_ps reg_ps in_ps out_ps hold_ps failing buffers \
-	  wall_s peak_mb
+	@printf "%-6s %6s %9s %8s %6s %12s %8s %8s %8s %8s %8s %8s %7s %8s %8s %7s %9s %8s\n" \
+	  unit layers cells regs macros area_um2 raw_ps wns_ps reg_ps in_ps out_ps hold_ps failing \
+	  hold_reg hold_bad buffers wall_s peak_mb
 	@cat $(SYNTH_ROWS)
 
 synth-%: $(SYNTH_DIR)/rows/%
@@ -362,25 +367,217 @@ $(SYNTH_DIR)/rows/%: $(FILELIST) flow_home FORCE
 	  > $(SYNTH_DIR)/$*.cost
 	@paste -d ' ' $(call synth_report,$*)/synth_row.txt $(SYNTH_DIR)/$*.cost > $@
 
-# Layout of one unit at full size through detailed routing and the finish
-# stage, with the same settings and port budgets as synthesis. One layout of
-# a small unit takes about an hour and 7 GB.
-PNR_UNIT ?= seq
-PNR_DIR  := $(BUILD_DIR)/pnr
-pnr_flow  = $(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
-  DESIGN_NAME=nkr_$(1) NKR_LAYERS=$(call synth_layers,$(1)) FLOW_VARIANT=pnr
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# One unit, or one replicated module of a unit, through detailed routing and
+# the finish stage, with the settings and port budgets of synthesis, at the
+# build PNR_BUILD (antennas_layers_prbs). A unit too large for one run is laid
+# out at the smallest legal build, 16_4_2, and a unit that keeps 16 lanes at
+# every build by its largest replicated module. One layout of about 25,000
+# cells takes about an hour and 7 GB.
+PNR_UNIT   ?= seq
+PNR_BUILD  ?= 64_16_273
+PNR_CORES  ?= 3
+PNR_DIR    := $(BUILD_DIR)/pnr
+PNR_NAME   := $(PNR_UNIT)_$(PNR_BUILD)
+
+# A replicated module is laid out as PNR_UNIT=<unit>_<module>, on the module
+# itself (PNR_TOP_<name> with the parameters PNR_PARAMS_<name>) or on a top
+# of its own in syn/pnr_<name>.v, which is added to the file list.
+PNR_TOP_inv_stage    := nkr_inv_stage
+PNR_PARAMS_inv_stage  = N $(pnr_layers) STAGE 0 ROW_W $(PNR_ROW_W_$(pnr_layers)) GRP_W $(PNR_GRP_W_$(pnr_layers))
+
+# Row and group index widths of inv by layers, as nkr_inv derives them
+PNR_ROW_W_4  := 2
+PNR_ROW_W_8  := 3
+PNR_ROW_W_16 := 4
+PNR_GRP_W_4  := 1
+PNR_GRP_W_8  := 2
+PNR_GRP_W_16 := 3
+
+pnr_build   = $(subst _, ,$(PNR_BUILD))
+pnr_layers  = $(word 2,$(pnr_build))
+pnr_top     = $(or $(PNR_TOP_$(PNR_UNIT)),$(if $(pnr_wrapper),pnr_$(PNR_UNIT),nkr_$(PNR_UNIT)))
+pnr_wrapper = $(wildcard syn/pnr_$(PNR_UNIT).v)
+pnr_files   = $(if $(pnr_wrapper),NKR_FILELIST=$(abspath $(PNR_DIR)/$(PNR_NAME).f))
+pnr_flow    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(PNR_CORES) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
+  DESIGN_NAME=$(pnr_top) DESIGN_NICKNAME=$(pnr_top) FLOW_VARIANT=$(PNR_BUILD) \
+  NKR_ANTENNAS=$(word 1,$(pnr_build)) NKR_LAYERS=$(word 2,$(pnr_build)) \
+  NKR_PRBS=$(word 3,$(pnr_build)) $(pnr_files) \
+  $(if $(pnr_wrapper),NKR_PARAMS=,$(if $(PNR_PARAMS_$(PNR_UNIT)),NKR_PARAMS="$(PNR_PARAMS_$(PNR_UNIT))"))
+pnr_subdirs = $(foreach d,logs objects reports results,$(PNR_DIR)/$(d)/asap7/$(pnr_top)/$(PNR_BUILD))
 
 pnr: $(FILELIST) flow_home
+	@[[ $(words $(pnr_build)) -eq 3 ]] || { echo "PNR_BUILD $(PNR_BUILD) is not antennas_layers_prbs" >&2; exit 1; }
 	@mkdir -p $(PNR_DIR)
-	@rm -rf $(foreach d,logs objects reports results,$(PNR_DIR)/$(d)/asap7/nkr_$(PNR_UNIT)/pnr)
-	@echo "layout of $(PNR_UNIT) at $(call synth_layers,$(PNR_UNIT)) layers"
-	@/usr/bin/time -v -o $(PNR_DIR)/$(PNR_UNIT).time $(call pnr_flow,$(PNR_UNIT)) finish \
-	  > $(PNR_DIR)/$(PNR_UNIT).log 2>&1 \
-	  || { echo "layout of $(PNR_UNIT) failed, see $(PNR_DIR)/$(PNR_UNIT).log" >&2; exit 1; }
-	@printf "%-6s %8s %9s %8s %7s %5s %8s %7s %7s\n" unit cells area_um2 setup_ps hold_ps drc \
-	  power_mw wall_s peak_mb
-	@python3 syn/pnr_row.py $(PNR_UNIT) $(PNR_DIR)/logs/asap7/nkr_$(PNR_UNIT)/pnr \
-	  $(PNR_DIR)/$(PNR_UNIT).time | tee $(PNR_DIR)/$(PNR_UNIT).row
+	@rm -rf $(foreach d,$(pnr_subdirs),$(d)/[2-6]_* $(d)/6_corners.txt)
+	@$(if $(pnr_wrapper),printf -- '-f $(FILELIST)\n$(pnr_wrapper)\n' > $(PNR_DIR)/$(PNR_NAME).f)
+	@echo "layout of $(PNR_UNIT) ($(pnr_top)) at build $(PNR_BUILD)"
+	@/usr/bin/time -v -o $(PNR_DIR)/$(PNR_NAME).time $(pnr_flow) finish > $(PNR_DIR)/$(PNR_NAME).log 2>&1 \
+	  || { echo "layout of $(PNR_NAME) failed, see $(PNR_DIR)/$(PNR_NAME).log" >&2; exit 1; }
+	@$(pnr_flow) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners \
+	  > $(PNR_DIR)/$(PNR_NAME).corners.log 2>&1 \
+	  || { echo "corner report of $(PNR_NAME) failed, see $(PNR_DIR)/$(PNR_NAME).corners.log" >&2; exit 1; }
+	@python3 syn/pnr_row.py $(PNR_UNIT) $(PNR_BUILD) $(PNR_DIR)/logs/asap7/$(pnr_top)/$(PNR_BUILD) \
+	  $(PNR_DIR)/reports/asap7/$(pnr_top)/$(PNR_BUILD) $(PNR_DIR)/$(PNR_NAME).time \
+	  | tee $(PNR_DIR)/$(PNR_NAME).row
+
+# Cell count after synthesis, to choose the build of a layout. The flow
+# redoes the synthesis for make pnr only where a source or the SDC is newer.
+pnr-size: $(FILELIST) flow_home
+	@mkdir -p $(PNR_DIR)
+	@rm -rf $(pnr_subdirs)
+	@$(if $(pnr_wrapper),printf -- '-f $(FILELIST)\n$(pnr_wrapper)\n' > $(PNR_DIR)/$(PNR_NAME).f)
+	@/usr/bin/time -v -o $(PNR_DIR)/$(PNR_NAME).synth.time $(pnr_flow) synth \
+	  > $(PNR_DIR)/$(PNR_NAME).synth.log 2>&1 \
+	  || { echo "synthesis of $(PNR_NAME) failed, see $(PNR_DIR)/$(PNR_NAME).synth.log" >&2; exit 1; }
+	@python3 syn/pnr_row.py --size $(PNR_UNIT) $(PNR_BUILD) \
+	  $(PNR_DIR)/reports/asap7/$(pnr_top)/$(PNR_BUILD)/synth_stat.txt $(PNR_DIR)/$(PNR_NAME).synth.time \
+	  | tee $(PNR_DIR)/$(PNR_NAME).size
+
+# Table rows of every finished layout in the build folder
+pnr-rows:
+	@python3 syn/pnr_row.py --rows $(PNR_DIR)
+
+# ----------------------------------------------------------------------------
+# Gate-level checks (outside CI)
+# ----------------------------------------------------------------------------
+# The netlist is built at GATE_BUILD from the netlists that the flow
+# synthesizes for layout (make pnr-size), one a unit, and the top level
+# synthesized with its units as blackboxes. Synthesized whole, nkr_top did
+# not leave Yosys' first optimization passes within 4 GB. che and mac keep
+# their 16 lanes at every build and are the largest units, so they stay RTL
+# (GATE_RTL_UNITS). gate-sim runs GATE_TEST of tb_top on the netlist in
+# Verilator, with the cells' Liberty functions written out by Yosys, the RAM
+# macro models of dv/models and none of the bound checkers, which need the
+# RTL hierarchy. The harness sets the build parameters of nkr_top, which the
+# netlist no longer has (PINNOTFOUND). gate-x starts the netlist from X in Icarus with the PDK's
+# cell models and checks the control outputs after both resets.
+GATE_BUILD     ?= 16_4_2
+GATE_TEST      ?= gate_smoke
+GATE_SEED      ?= 1
+GATE_UNITS     ?= seq ing wst gram inv wgen post dl link
+GATE_RTL_UNITS ?= che mac
+GATE_DIR       := $(BUILD_DIR)/gate/$(GATE_BUILD)
+GATE_CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIBS       = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_CELL_LIBS  = $(addprefix $(GATE_LIBS)/asap7sc7p5t_,AO_RVT_TT_nldm_211120.lib.gz \
+  INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib \
+  SIMPLE_RVT_TT_nldm_211120.lib.gz)
+gate_build      = $(subst _, ,$(GATE_BUILD))
+gate_params     = NKR_ANTENNAS=$(word 1,$(gate_build)) NKR_LAYERS=$(word 2,$(gate_build)) \
+  NKR_PRBS=$(word 3,$(gate_build))
+NKR_ALL_MACROS  = $(basename $(notdir $(wildcard dv/models/*.v)))
+GATE_TOP        = $(GATE_DIR)/flow/results/asap7/nkr_top/$(GATE_BUILD)/1_2_yosys.v
+GATE_UNIT_NETS  = $(GATE_UNITS:%=$(PNR_DIR)/results/asap7/nkr_%/$(GATE_BUILD)/1_2_yosys.v)
+GATE_MACROS     = $(sort $(shell cat $(GATE_UNIT_NETS) 2>/dev/null | grep -ohE '\<fake(ram|regfile)[0-9a-z_]+'))
+
+gate-netlist: $(GATE_DIR)/nkr_top_gates.v
+
+# The flow stops after Yosys, since OpenSTA cannot read blackbox parameters.
+$(GATE_TOP): $(FILELIST) | flow_home
+	@mkdir -p $(GATE_DIR)
+	@echo "synthesis of the top level of nkr_top at build $(GATE_BUILD)"
+	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=2 \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(GATE_DIR)/flow) \
+	  DESIGN_NAME=nkr_top FLOW_VARIANT=$(GATE_BUILD) $(gate_params) \
+	  SYNTH_BLACKBOXES="$(GATE_UNITS:%=nkr_%) $(GATE_RTL_UNITS:%=nkr_%)" \
+	  $(abspath $@) > $(GATE_DIR)/synth.log 2>&1 \
+	  || { echo "synthesis of nkr_top failed, see $(GATE_DIR)/synth.log" >&2; exit 1; }
+
+$(PNR_DIR)/results/asap7/nkr_%/$(GATE_BUILD)/1_2_yosys.v: | flow_home
+	@$(MAKE) --no-print-directory pnr-size PNR_UNIT=$* PNR_BUILD=$(GATE_BUILD)
+
+# Every macro of the netlist needs a model in dv/models
+gate-models: $(GATE_UNIT_NETS)
+	@for macro in $(GATE_MACROS); do test -f dv/models/$$macro.v \
+	  || { echo "no simulation model dv/models/$$macro.v" >&2; exit 1; }; done
+
+# The unit lists are kept in a file that changes only with them, so that a
+# change of either rebuilds the netlist
+$(GATE_DIR)/units.txt: FORCE
+	@mkdir -p $(@D)
+	@echo "gates: $(GATE_UNITS); RTL: $(GATE_RTL_UNITS)" | cmp -s - $@ \
+	  || echo "gates: $(GATE_UNITS); RTL: $(GATE_RTL_UNITS)" > $@
+
+$(GATE_DIR)/nkr_top_gates.v: $(GATE_TOP) $(GATE_UNIT_NETS) $(GATE_DIR)/units.txt dv/gate/gate_params.pl
+	@perl dv/gate/gate_params.pl "$(GATE_UNITS)" "$(GATE_RTL_UNITS)" < $(GATE_TOP) > $@
+	@cat $(GATE_UNIT_NETS) >> $@
+
+# The netlist in Yosys' own gates, from the cells' Liberty functions, for
+# Verilator
+$(GATE_DIR)/nkr_top_cells.v: $(GATE_DIR)/nkr_top_gates.v
+	@$(YOSYS) -q -l $(GATE_DIR)/cells.log -p " \
+	  $(foreach lib,$(GATE_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  $(foreach macro,$(GATE_MACROS),read_liberty -lib $(GATE_LIBS)/$(macro).lib;) \
+	  read_verilog $<; flatten; opt_clean; write_verilog -noattr $@"
+
+# Sources of both checks besides the netlist
+gate_rtl    = -f rtl/common/common.f $(foreach unit,$(GATE_RTL_UNITS),-f rtl/$(unit)/nkr_$(unit).f)
+gate_models = $(wildcard dv/models/*.v)
+
+gate-sim: gate-models $(GATE_DIR)/nkr_top_cells.v
+	@mkdir -p $(GATE_DIR)/sim
+	@printf '`include "%s.svh"\n\ntask automatic nkr_run_test(string name);\n  case (name)\n    "%s": test_%s();\n    default: $$display("FAIL tb_top: no test named %%s", name);\n  endcase\nendtask\n' \
+	  $(GATE_TEST) $(GATE_TEST) $(GATE_TEST) > $(GATE_DIR)/sim/nkr_tests.svh
+	@{ grep -v -e '^+define+NKR_TOP_BINDS' -e '^dv/checkers/' dv/top/common/tb.f; \
+	  echo "+incdir+dv/gate"; echo "+incdir+$(GATE_DIR)/sim"; echo "+define+NKR_ASAP7_MACROS"; \
+	  echo "dv/gate/nkr_gate_binds.sv"; echo "$(GATE_DIR)/nkr_top_cells.v"; \
+	  echo "$(gate_rtl)"; printf '%s\n' $(gate_models); } > $(GATE_DIR)/sim/tb.f
+	@echo "gate-level build of tb_top at $(GATE_BUILD)"
+	@/usr/bin/time -v -o $(GATE_DIR)/sim/build.time $(VERILATOR) --cc --exe --main --timing --assert \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --output-split-cfuncs 1000 -CFLAGS -I$(CURDIR) --top-module tb_top -Mdir $(GATE_DIR)/sim/obj -o tb \
+	  $(foreach param,$(gate_params),-G$(param)) -GCHIPS=1 -f $(GATE_DIR)/sim/tb.f \
+	  > $(GATE_DIR)/sim/build.log 2>&1 \
+	  && make -j 2 -C $(GATE_DIR)/sim/obj -f Vtb_top.mk -f $(CURDIR)/dv/top/common/tb_compile.mk \
+	  >> $(GATE_DIR)/sim/build.log 2>&1 \
+	  || { echo "gate-level build failed, see $(GATE_DIR)/sim/build.log" >&2; exit 1; }
+	@SECONDS=0; $(GATE_DIR)/sim/obj/tb +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+rand+reset+2 \
+	  +verilator+seed+$(GATE_SEED) > $(GATE_DIR)/sim/run.log 2>&1; code=$$?; \
+	  echo "run took $$SECONDS s" >> $(GATE_DIR)/sim/run.log; \
+	  if [[ $$code -eq 0 ]] && ! grep -q -e '^FAIL' -e '%Error' $(GATE_DIR)/sim/run.log \
+	    && grep -q -E '^PASS (tb_)?$(GATE_TEST)( |$$)' $(GATE_DIR)/sim/run.log; \
+	  then echo "PASS gate-sim $(GATE_TEST):$(GATE_BUILD):$(GATE_SEED)"; \
+	  else echo "FAIL gate-sim $(GATE_TEST):$(GATE_BUILD):$(GATE_SEED) (exit code $$code, see $(GATE_DIR)/sim/run.log)"; \
+	  exit 1; fi
+
+# Icarus cannot read the RTL, whose port lists take their widths from
+# headers included after them, so the RTL units are written out by Yosys
+# after elaboration, with their flops as plain registers and no initial
+# values, and take no parameters in the netlist.
+$(GATE_DIR)/x/nkr_top_x.v: $(GATE_DIR)/nkr_top_gates.v $(GATE_DIR)/units.txt
+	@mkdir -p $(@D)
+	@perl dv/gate/gate_params.pl "$(GATE_RTL_UNITS)" "" < $< > $@
+
+$(GATE_DIR)/x/nkr_rtl_units.v: $(FILELIST) $(GATE_DIR)/units.txt
+	@mkdir -p $(@D)
+	@rm -f $@.parts
+	@for unit in $(GATE_RTL_UNITS); do $(YOSYS) -q -l $(GATE_DIR)/x/rtl_$$unit.log -p " \
+	  $(foreach lib,$(NKR_ALL_MACROS),read_liberty -lib $(GATE_LIBS)/$(lib).lib;) \
+	  read_slang -D SYNTHESIS -D NKR_ASAP7_MACROS --ignore-assertions --allow-use-before-declare \
+	  -f $(FILELIST) --top nkr_$$unit $(foreach param,$(gate_params),-G $(param)) \
+	  $(NKR_ALL_MACROS:%=--blackboxed-module %); \
+	  setattr -unset init; hierarchy -top nkr_$$unit; proc; flatten; bmuxmap; demuxmap; bwmuxmap; \
+	  opt_clean; write_verilog -noattr -selected $(GATE_DIR)/x/rtl_$$unit.v" \
+	  && cat $(GATE_DIR)/x/rtl_$$unit.v >> $@.parts \
+	  || { echo "Yosys failed on $$unit, see $(GATE_DIR)/x/rtl_$$unit.log" >&2; exit 1; }; done
+	@mv $@.parts $@
+
+# The PDK's cell models, whose flops start at X, and no initial values
+gate-x: gate-models $(GATE_DIR)/x/nkr_top_x.v $(if $(GATE_RTL_UNITS),$(GATE_DIR)/x/nkr_rtl_units.v)
+	@echo "gate-level X check at $(GATE_BUILD)"
+	@iverilog -g2012 -o $(GATE_DIR)/x/tb_gate_x -s tb_gate_x \
+	  $(GATE_DIR)/x/nkr_top_x.v $(if $(GATE_RTL_UNITS),$(GATE_DIR)/x/nkr_rtl_units.v) $(gate_models) \
+	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v dv/gate/tb_gate_x.v \
+	  > $(GATE_DIR)/x/build.log 2>&1 \
+	  || { echo "gate-level X build failed, see $(GATE_DIR)/x/build.log" >&2; exit 1; }
+	@vvp -n $(GATE_DIR)/x/tb_gate_x > $(GATE_DIR)/x/run.log 2>&1; code=$$?; \
+	  grep -e '^PASS' -e '^FAIL' $(GATE_DIR)/x/run.log; \
+	  [[ $$code -eq 0 ]] && ! grep -q '^FAIL' $(GATE_DIR)/x/run.log && grep -q '^PASS gate_x' $(GATE_DIR)/x/run.log \
+	  || { echo "FAIL gate-x (exit code $$code, see $(GATE_DIR)/x/run.log)"; exit 1; }
 
 # Arithmetic timing probes: each probe through synthesis and floorplan in
 # each flow variant, then one table row a pipeline stage.
@@ -421,10 +618,12 @@ model:
 # ----------------------------------------------------------------------------
 # ci makes the CI targets in one make, so that the short jobs of one target
 # fill the cores that the long runs of another leave idle, and so that the
-# unit runs shared by test and mutants run once. make -j starts the proofs
-# first, then the long test runs, then the coverage runs, then the rest.
-ci: $(FORMAL_CI:%=$(BUILD_DIR)/formal/%.result) $(call run_results,$(SLOW_RUNS)) \
-    $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/result) test coverage mutants formal-ci lint elab
+# runs shared by test, coverage and mutants run once. make -j starts the
+# proofs first, then the top-level builds, then the test runs longest first,
+# then the rest.
+ci: $(FORMAL_CI:%=$(BUILD_DIR)/formal/%.result) \
+    $(foreach build,$(SLOW_BUILDS),$(call run_build,$(firstword $(call runs_on,$(build),$(CI_RUNS))))/build.log) \
+    $(call run_results,$(SLOW_RUNS)) test coverage mutants formal-ci lint elab
 
 # ----------------------------------------------------------------------------
 # Housekeeping

@@ -71,14 +71,6 @@ ifneq ($(filter nkr_top nkr_che nkr_inv,$(DESIGN_NAME)),)
   export SYNTH_MEMORY_MAX_BITS = 5632
 endif
 
-# ABC's speed script spends most of an hour on a unit of 1.4 million gates
-# (che), so gram and inv are mapped with the area script, which can leave
-# their slack somewhat worse than the speed script would. mac stays on the
-# speed script because the area script went past 12 GB on mac at 4 layers.
-ifneq ($(filter nkr_inv nkr_gram,$(DESIGN_NAME)),)
-  export ABC_AREA = 1
-endif
-
 # RAM macros the RAM wrapper can map to. The PDK ships no GDS for them.
 NKR_MACROS ?= fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
               fakeram7_256x32 fakeram7_256x34 fakeram_256x128 \
@@ -87,6 +79,38 @@ NKR_MACROS ?= fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 
 export ADDITIONAL_LEFS  = $(foreach macro,$(NKR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(NKR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
+
+# ----------------------------------------------------------------------------
+# Hierarchy
+# ----------------------------------------------------------------------------
+# slang gives every instance its own module, so a replicated block would be
+# synthesized and mapped once per copy, and mac, gram and inv do not finish
+# flat. The identical instances of the modules listed for a unit are merged
+# into one module before synthesis (canonicalize.tcl), and that module is
+# kept as a level of hierarchy and mapped once. The rest of the unit is
+# flattened.
+#
+# ABC maps each module with no required time, and its area recovery then
+# slows every path of the module down to the longest one, so one over-long
+# path gives rippled carry chains and slow multiplies in unrelated stages
+# (make synth-probe, relax). A kept module is relaxed only to its own
+# longest path. Submodules other than these stay flattened, because a path
+# that crosses a kept boundary through logic could be relaxed on both sides.
+#
+# make synth sets NKR_SYNTH_HIER. The layout and gate-level targets still
+# synthesize without shared modules, as their runs so far were made.
+NKR_SYNTH_HIER ?= 0
+
+nkr_shared_nkr_mac  = nkr_mac_cmac nkr_mac_csa
+nkr_shared_nkr_gram = nkr_gram_cmac
+nkr_shared_nkr_inv  = nkr_inv_stage
+nkr_shared_nkr_dl   = nkr_dl_lane
+nkr_shared_nkr_che  = nkr_che_est_comp nkr_che_resid_scale nkr_che_dsp_lane
+
+ifeq ($(NKR_SYNTH_HIER),1)
+  export SYNTH_CANONICALIZE_TCL = $(NKR_ROOT)/syn/canonicalize.tcl
+  export NKR_SHARED_MODULES     = $(nkr_shared_$(DESIGN_NAME))
+endif
 
 # ----------------------------------------------------------------------------
 # Corners

@@ -118,18 +118,74 @@ close $group_file
 # ----------------------------------------------------------------------------
 # Hold at the fast corner, ideal clocks
 # ----------------------------------------------------------------------------
-set hold_paths [find_timing_paths -path_delay min -corner BC]
-set slack_hold "none"
-if {[llength $hold_paths] > 0} {
-  set slack_hold [format "%.0f" [get_property [lindex $hold_paths 0] slack]]
+proc worst_hold {args} {
+  set paths [find_timing_paths -path_delay min -corner BC {*}$args]
+  if {[llength $paths] == 0} {
+    return "none"
+  }
+  return [format "%.0f" [get_property [lindex $paths 0] slack]]
 }
+
+set slack_hold     [worst_hold]
+set slack_hold_reg [worst_hold -from $registers_clk -to $registers_data]
+set hold_failing   [llength [find_timing_paths -path_delay min -corner BC \
+  -group_path_count 100000 -endpoint_path_count 1 -slack_max 0.0]]
+
+report_checks -path_delay min -corner BC -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 0 > $report_dir/timing_hold.txt
+
+# ----------------------------------------------------------------------------
+# Weight-store grant loop segments
+# ----------------------------------------------------------------------------
+# Each segment is its budget in nkr.sdc less the worst slack through it.
+# A loop port of the unit with no timed path is an error.
+foreach name {clk_period loop_launch loop_grant loop_requests loop_grants} {
+  if {![info exists $name]} {
+    error "nkr.sdc did not set $name"
+  }
+}
+
+set loop_file [open $report_dir/loop_segments.txt w]
+puts $loop_file [format "%-8s %-18s %9s %9s %9s" segment port budget_ps used_ps slack_ps]
+set loop_capture_budget [expr {$clk_period - $loop_launch - $loop_grant}]
+
+proc loop_row {file segment port budget args} {
+  set paths [find_timing_paths -path_delay max -corner WC {*}$args]
+  if {[llength $paths] == 0} {
+    error "loop segment $segment at $port: no timed path"
+  }
+  set slack [get_property [lindex $paths 0] slack]
+  set row [format "%-8s %-18s %9.0f %9.0f %9.0f" $segment $port $budget \
+    [expr {$budget - $slack}] $slack]
+  puts "LOOP $row"
+  puts $file $row
+}
+
+foreach name [concat $loop_requests $loop_grants] {
+  set port [get_ports -quiet $name]
+  if {[llength $port] == 0} {
+    continue
+  }
+  set direction [get_property [lindex $port 0] direction]
+  if {[lsearch -exact $loop_requests $name] >= 0} {
+    if {$direction eq "output"} {
+      loop_row $loop_file launch $name $loop_launch -from $registers_clk -to $port
+    } else {
+      loop_row $loop_file grant $name $loop_grant -from $port -to [get_ports -quiet $loop_grants]
+    }
+  } elseif {$direction eq "input"} {
+    loop_row $loop_file capture $name $loop_capture_budget -from $port -to $registers_data
+  }
+}
+close $loop_file
 
 # ----------------------------------------------------------------------------
 # Summary row
 # ----------------------------------------------------------------------------
-set row [format "%-6s %6d %9d %8d %6d %12.1f %8s %8s %8s %8s %8s %8s %7d %7d" \
+set row [format "%-6s %6d %9d %8d %6d %12.1f %8s %8s %8s %8s %8s %8s %7d %8s %8s %7d" \
   [string map {nkr_ ""} $unit] $layers $cells $registers $macros $area $slack_raw \
-  $slack_all $slack_reg $slack_in $slack_out $slack_hold $failing $buffers]
+  $slack_all $slack_reg $slack_in $slack_out $slack_hold $failing $slack_hold_reg \
+  $hold_failing $buffers]
 puts "SYNTH $row"
 
 set row_file [open $report_dir/synth_row.txt w]

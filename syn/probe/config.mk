@@ -8,7 +8,8 @@ PROBE_SOURCE_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 # ----------------------------------------------------------------------------
 # Probe table: module, parameters, stages as label:register-prefix
 # ----------------------------------------------------------------------------
-PROBE_NAMES = mul18 mul24 cmac cmac_fold add44 add24 fold44 csa16 csa16_fused
+PROBE_NAMES = mul18 mul24 cmac cmac_fold add44 add24 fold44 csa16 csa16_fused cal relax \
+              relax_split
 
 probe_mul18_module       = nkr_probe_mul
 probe_mul18_params       = A_WIDTH 18 B_WIDTH 18
@@ -45,6 +46,18 @@ probe_csa16_stages       = csa16_compress:probe_save_s1,probe_carry_s1 csa16_cpa
 probe_csa16_fused_module = nkr_probe_csa16
 probe_csa16_fused_params = FUSED 1
 probe_csa16_fused_stages = csa16_fused:probe_total
+
+probe_cal_module         = nkr_probe_cal
+probe_cal_params         = SUM_W 41 COEF_W 16 LANES 1
+probe_cal_stages         = cal_mul41x16:probe_prod_ cal_round58:probe_out_
+
+probe_relax_module       = nkr_probe_relax
+probe_relax_params       = WIDTH 44 SPLIT 0
+probe_relax_stages       = relax_acc44:probe_sum_ relax_chain:probe_chain_
+
+probe_relax_split_module = nkr_probe_relax
+probe_relax_split_params = WIDTH 44 SPLIT 1
+probe_relax_split_stages = split_acc44:probe_sum_ split_chain:probe_chain_
 
 # ----------------------------------------------------------------------------
 # Design
