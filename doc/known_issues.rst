@@ -35,30 +35,21 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-tree_quad_full (accept suite), weights    the weights of four 64-antenna chips at
-within 2 us on four full-size chips       full carrier were ready up to 996 cycles
-                                          after the last pilot RE on the deepest
-                                          leaf against 983 (``make
-                                          test-tree_quad_full``), with every
-                                          output exact and no BUNDLE_TO; the
-                                          figure is high by up to the poll
-                                          interval of 49 cycles, and the test
-                                          fails on it; three changes were tried
-                                          (streaming Gram frames through the
-                                          merge brought 1,112 cycles to 996, a
-                                          frame buffer in front of wgen gained
-                                          nothing and was not kept); inverse
-                                          frames are 55 beats against the 23 of
-                                          the architecture budget (section 7)
-                                          and every hop stores a frame before
-                                          forwarding it; sending only the upper
-                                          triangle of mu is not a packing
-                                          change, because mu carries row and
-                                          column exponents and is not Hermitian
-tree_sweep (accept suite)                 the point a64_l16_c4 has not been run,
-                                          because its build did not finish in the
-                                          time available; tree_quad_full runs
-                                          that build over the full carrier
+tree_quad_full (accept suite), bundle     the exact weight-ready times of four
+timeout check of the 2 us deadline        64-antenna chips are 768, 864, 865 and
+                                          958 cycles on chips 0 to 3 (run with
+                                          ``+bto=4096``), within the 983-cycle
+                                          target; the test runs at CFG_BTO 835
+                                          (983 less the store's decision window
+                                          of NKR_WST_SLOTS + 4 = 148 cycles),
+                                          where the bundles of chips 1 to 3 lie
+                                          inside the window and time out, so
+                                          the check fails without a deadline
+                                          miss; checking the timeout exactly at
+                                          the metadata write, so that the window
+                                          applies only to a bundle never
+                                          written, would let the check run at
+                                          983 and is not built
 timing of che at 2,035 ps                 ``make synth-che`` failed by up to 284 ps
                                           at 3,925 end points before the estimate,
                                           residual and accumulator stages were
@@ -122,20 +113,19 @@ are not fixed in this release.
   a Gram packet is one link frame, and it checks the outcome at the ports
   without seeing the cut itself. A line cut of 300 cycles delays those
   weights to about 1,200 cycles through the 512-cycle replay timer.
-* At 128 antennas the corners scenario (136 one-PRB bundles at K = 12) ends
-  with bundles 101 to 135 invalid under the default bundle timeout, because
-  gram and wgen take twice as long a bundle. Software must raise CFG_BTO for
-  one-PRB bundles at 128 antennas, as at 64 (below).
-* The reset value of the bundle timeout (4,096 cycles from the last pilot RE)
-  is shorter than the backlog of 136 one-PRB bundles (the last is ready
-  3,921 cycles after its last pilot RE at 64 antennas in ``bundles_1prb``,
-  with the timeout raised), so software must raise CFG_BTO for one-PRB
-  bundles.
+* At 128 antennas, 136 one-PRB bundles with a data symbol right after the
+  pilot hold inv's output longer than the 4,000 cycles that the inv checker
+  allows (``a_stall_ends``), because wgen takes twice as long a bundle, and
+  bundles 101 to 135 are not valid before the next symbol. This was seen in a
+  run of ``bundles_1prb`` on a128_l16_c1 (seed 1) and of
+  ``bundles_1prb_full +data_sym=1``. Neither run is in CI or the accept
+  suite, and the 2 us figure is stated for bundles of two or more PRBs.
+* A bundle that truly stalls holds the head of the input FIFO until the bundle
+  timeout of 32,768 cycles at reset, so up to that much input can be dropped
+  with FIFO_OVF. Software can lower CFG_BTO when every bundle has two or more
+  PRBs (interface datasheet, section 6.7).
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
-* The design's D (Hermitian, G D bound) is checked in the model on every
-  bundle. The ports do not expose it, so the top-level tests check it only
-  through the bit-exact outputs.
 * Coverage shortfalls remain in the cover points of ing and mac (no
   coverage run fills mac's look-ahead buffer), wst (no NO_SLOT, MISMATCH or
   five-way wait), gram (no short or stale child Gram frame in a coverage
@@ -154,14 +144,28 @@ are not fixed in this release.
   draining above line rate at 16 or 32 antennas).
 * Weight generation costs 80 array cycles a bundle at 64 antennas, the same as
   inv's acceptance rate, because loading mu does not overlap the rows.
-* The weight-store proof is bounded at depth 16 with 10 slots, fewer than 8
-  generations, bundle numbers below 4 and timeouts below 8 cycles. Deeper runs
-  did not finish.
-* The weight-store Murphi model frees superseded slots one at a time and
-  answers MISMATCH for a bundle outside a generation, while the RTL frees
-  every releasable slot at once and answers INVALID.
-* The link's Murphi model needs more than the five-minute limit of
-  ``make model`` on a loaded machine. Without the limit it finished with no
-  error (714,734 states in 418 s).
+* The weight-store proofs are bounded, at 16 cycles from reset (``make
+  formal``) and 14 (``make formal-ci``), with 10 slots, fewer than 8
+  generations, bundle numbers below 4 and timeouts below 8 cycles, so neither
+  reaches a bundle's whole life (written, read, superseded, freed). Each cycle
+  past 12 costs about five times the one before, and abc pdr proved one of
+  the nine properties in 70 minutes and decided no other.
+* The link delivery proof (``formal/link/nkr_link_e2e.sby``, ``make
+  formal``) is bounded at 89 cycles from reset with small sizes and timers,
+  parity in place of the CRC and one flipped bit a unit. It covers the first
+  frames of one session with line faults and clears, but no completed replay
+  and no second session. Its tracked-beat properties are not in a bound
+  checker, because they need both ends of a link.
+* ``NKR_LINK_FLUSH_CYC`` must be 3 or more, because the staging queue's idle
+  close takes the CRC register three cycles after the last beat. The shipped
+  value is 8, and nothing in the RTL checks the rule.
+* A load of a bundle that the pilot never opened, in a generation that is
+  superseded but still held, is answered MISMATCH (GEN_MISM on the RE) where
+  the bundle life cycle of the architecture document (section 5) reads as
+  INVALID. Both zero the RE. This was found by reading the RTL and is not
+  tested.
+* The link's Murphi model runs with channels that hold one unit, and its
+  channel run with one credit a channel, because the larger sizes ran past
+  the five-minute limit of ``make model`` (tree port document, section 10.4).
 * Two mutants are waived as equivalent by reasoning, not by an equivalence
   proof (``dv/mutants/mutants.tsv``).

@@ -46,13 +46,18 @@ nkr_env                  configuration, commits, schedule and pilot loading,
                          slot and symbol sequencing, weight-ready timing of
                          every bundle, watchdog, register and counter checks,
                          figures and the verdict
+nkr_inv_d_chk            bound to every inv of a top-level build, checks the
+                         numerics document's bounds on the design's own D
+                         (section 5.1)
 =======================  =====================================================
 
 Every test runs from random initial state (``+verilator+rand+reset+2`` and
 ``--x-initial unique``) with assertions on. At power-up the clocks run for four
 cycles with both resets high before the resets are asserted. The bound
 checkers of ``dv/checkers`` are bound in every unit test and in every
-top-level build. A checker keeps its assertions off until it has seen the
+top-level build, except nkr_inv_d_chk and the weight-ready monitor, which are
+bound in the top-level builds only (the inv unit test checks the same bounds
+itself). A checker keeps its assertions off until it has seen the
 first reset of its clock domain, because the design state before that reset
 is random. The flag that records the reset belongs to the checker and has its
 own initial value, so it does not depend on the initial-state randomization.
@@ -184,22 +189,28 @@ and bundle size. It takes about two minutes.
 
 Each top-level test is one file ``dv/top/tests/<test>.svh`` holding the task
 ``test_<test>`` and the header lines ``// builds:``, ``// seeds:`` and
-``// suite:`` (``ci`` unless it says ``accept``). A build is named by its
-antennas, layers and chips (``a64_l16_c1``) and always has 273 PRBs. The
-testbench ``tb_top`` is built once for each build named by any test, with
-``rtl/nkr.f`` and ``dv/top/common/tb.f`` and a list of every test that is
-generated in the build folder. A run selects its test with ``+test=<test>``
+``// suite:`` (``ci`` unless it says ``accept``). The runs named
+``<build>/<seed>`` on an optional ``// accept:`` line run in the accept
+suite instead. A build is named by its antennas, layers and chips
+(``a64_l16_c1``) and always has 273 PRBs. The testbench ``tb_top`` is built
+once for each build named by any test, with ``rtl/nkr.f`` and
+``dv/top/common/tb.f`` and a list of every test that is generated in the
+build folder. A run selects its test with ``+test=<test>``
 and its seed with ``+seed=<n>``. A unit test is built from
 ``dv/unit/<unit>/`` once for each line of its ``vflags.txt``.
 
 ``make test`` runs every ``ci`` test on each of its builds and seeds, every
 unit test and ``check_numpy.py``, in parallel under ``make -j``, and ends
-with the line ``N passed, N failed``. ``make test-<test>`` runs one test or
-unit, and ``make accept`` runs the ``accept`` suite. A run passes when it
-prints ``PASS <test>`` and no line beginning with ``FAIL`` or ``%Error``
-within ``TEST_TIMEOUT`` (900 s). A failed build, a crash or a time-out fails
-the run. Runs listed in ``dv/tests/known_failures.txt`` are reported as XFAIL,
-or XPASS when they pass. ``+verbose=1`` prints the model's bundles and
+with the line ``N passed, N failed``. The ``ci`` runs of the coverage builds
+(section 7.2) run on the coverage build, where a run takes up to twice the
+CPU time. ``make test-<test>`` runs one test or unit, and ``make accept``
+runs the ``accept`` suite. A run passes when it prints ``PASS <test>`` and
+no line beginning with ``FAIL`` or ``%Error`` within ``TEST_TIMEOUT`` (900 s
+of CPU time, and four times that in wall-clock time, so that a loaded
+machine does not time out a run that waits for a core). A failed build, a
+crash or a time-out fails the run. Runs listed in
+``dv/tests/known_failures.txt`` are reported as XFAIL, or XPASS when they
+pass. ``+verbose=1`` prints the model's bundles and
 commits and ``+max_reports=N`` lists up to N mismatching REs.
 
 4. Tests
@@ -375,6 +386,23 @@ dl_calib            CAL reset value and read-back, CAL written during traffic,
                     DL_SAT and SAT, random and held ``dl_out_tready``, a core
                     reset in mid-symbol with a beat held across it, then CAL
                     at 1.0 and NO_WEIGHTS (a64_l16_c1 and a16_l4_c1)
+cover_hold          the uplink output held past its buffer (UL_OVF), and a held
+                    downlink symbol pinning every 1-PRB bundle while the next
+                    pilot is refused slots (NO_SLOT) (a16_l4_c1)
+cover_child_wait    the root's data waiting 35,000 cycles for a child that missed
+                    the pilot, so mac's look-ahead buffer and the input FIFO fill
+                    (FIFO_OVF), then a load answered MISMATCH after a newer pilot
+                    supersedes the generation (a16_l4_c2)
+cover_late_gram     child Gram frames replayed after CFG_CTO and dropped as stale
+                    (a16_l4_c2)
+cover_flush         a root reset while the child's downlink output is held, then
+                    the root rejoins (a16_l4_c2)
+cover_dn_stall      the down line to chip 1 cut during inverse traffic, then a
+                    root reset between the two link frames of an inverse packet
+                    (a16_l8_c4)
+bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
+                    valid and every RE exact (a64_l16_c1, a128_l16_c1 and
+                    a64_l16_c2, accept suite)
 ==================  ==============================================================
 
 5. Measured figures
@@ -389,19 +417,23 @@ methods are listed below.
 ===============  =============================================================
 figure           measurement
 ===============  =============================================================
-weight ready     Per bundle, from the cycle in which the last beat of the
-                 bundle's last pilot RE is taken at ``ul_in`` to the end of
-                 the first APB read of BUNDLE_OK (counter 3) that counts the
-                 bundle. The counter is read back to back during every pilot
-                 symbol of the tests that time weights, and bundles become
-                 valid in bundle order, so the count names the bundle. The
-                 figure is an upper bound, high by at most the poll interval
-                 (from the start of the previous read), which is reported
-                 with it. A bundle of two or more PRBs fails above 983 cycles
-                 (2 us), and any bundle fails when it is not valid before the
-                 first RE of it in the next symbol. The use case runs also
-                 set CFG_BTO to 983 cycles, so a late bundle would fail the
-                 comparison as well.
+weight ready     Per bundle and chip, from the cycle in which the last beat
+                 of the bundle's last pilot RE is taken at the chip's
+                 ``ul_in`` to the cycle of wgen's metadata write that marks
+                 the bundle valid in the weight store. The bound monitor
+                 ``nkr_wready_mon`` records both cycles on every chip. A
+                 bundle of two or more PRBs fails above 983 cycles (2 us),
+                 and any bundle fails when it is not valid before the first
+                 RE of it in the next symbol or when the monitor saw no
+                 valid write for it. The first APB read of BUNDLE_OK
+                 (counter 3) that counts the bundle gives the polled figure,
+                 printed beside the exact one as a cross-check. It is high
+                 by at most the poll interval (from the start of the
+                 previous read), which is reported with it. uc1_full and
+                 tree_quad_full set CFG_BTO to 835 cycles, 983 less the
+                 store's decision window of NKR_WST_SLOTS + 4 cycles
+                 (interface datasheet, section 6.7), so a bundle ready after
+                 983 cycles is invalid and fails the comparison.
 RE latency       From the cycle of the last input beat of a data RE to the
                  cycle its output is taken, with ``tready`` high.
 output error     ``10 log10`` of the summed ``|o 2^(E-15) - x|^2`` over the
@@ -420,10 +452,21 @@ APB time         Longest APB transfer from its setup phase to PREADY while
 ===============  =============================================================
 
 The numerics document's bounds on D (Hermitian and residual) are checked in
-the model on every bundle. The ports do not expose D, so they are not checked
-on the design directly. Every output RE is compared bit for bit, which holds
-only when the design used the model's weights of the RE's own bundle and
-generation. The generations test gives each bundle and each pilot its own
+the model on every bundle, and on the design's own D by the bound checker
+``nkr_inv_d_chk`` in every top-level build. The checker is bound to every inv
+and keeps each Gram frame that inv takes. For every bundle that leaves with
+mu rows it rebuilds D as ``D_lj = mu_lj * 2^(r_l + c_j)`` with
+``r_l = -(F + 18 + gsh_l + wsh_l)``, forms ``G + s*I`` with s from the noise
+of the tag beat, and applies both bounds of section 2 of the numerics
+document. It also checks that the tag follows the Gram frame in order, that
+the inverter adds no flag other than ILL_COND, NEAR_SING and WEIGHT_SAT, and
+that mu and the row fields at or above Ke are zero. A bundle with WEIGHT_SAT
+is exempt from the bounds, as that section states. A Gram frame with INVALID
+or INCOMPLETE, or of the wrong length, must give the tag beat alone with
+INVALID. A violation fails the test, and so does an inv that inverted
+bundles and had none checked. Every output RE is compared bit for bit, which
+holds only when the design used the model's weights of the RE's own bundle
+and generation. The generations test gives each bundle and each pilot its own
 channels, so weights of another bundle or generation cannot pass.
 
 5.2 Model results
@@ -488,9 +531,10 @@ sigma^2 falls to CFG_FLOOR and no threshold flags the pair.
 Every test of the table below was run through ``make test-<test>`` (uc1_full
 through ``make accept``) on each of its builds and seeds against ``nkr_top``,
 and every run passed with every output RE equal bit for bit to the model. The
-figures below are the worst over the seeds. The weight-ready figure is an
-upper bound, high by at most the poll interval of 49 cycles (30 cycles on
-seeds with the fast ``pclk``).
+figures below are the worst over the seeds. The weight-ready figure of
+uc1_short is exact (section 5.1). The other rows were polled before the exact
+figure was added and are upper bounds, high by at most the poll interval of
+49 cycles (30 cycles on seeds with the fast ``pclk``).
 
 ==============  ======  =========  ==========  =========  ========  ======
 test            runs    RE         weight      error, dB  SINR, dB  input
@@ -498,7 +542,7 @@ test            runs    RE         weight      error, dB  SINR, dB  input
                         cycles     cycles
 ==============  ======  =========  ==========  =========  ========  ======
 smoke           2 of 2  64         not timed   -88.3      0.000     0
-uc1_short       1 of 1  64         600         -61.1      0.002     0
+uc1_short       1 of 1  64         570         -61.1      0.002     0
 uc1_full        1 of 1  64         610         -54.4      0.032     0
 corners         2 of 2  64         not timed   not a      not a     0
                                                target     target
@@ -516,9 +560,11 @@ gains_level     2 of 2  64         not timed   -66.9      0.004     0
 The RE latency of 64 cycles is 130 ns against the 1.5 us target. The corners
 test saturates four antennas on purpose and measures no accuracy. In
 backpressure the latency includes the cycles with ``tready`` held low (up to
-761). The weight-ready time of 610 cycles (1,241 ns) is the worst of 2,176
-bundles in uc1_full, against the 2 us (983-cycle) target, and uc1_short and
-generations saw at most 600 cycles. uc1_full was rerun with the driver that
+761). The polled weight-ready time of 610 cycles (1,241 ns) is the worst of
+2,176 bundles in uc1_full, against the 2 us (983-cycle) target, and
+generations saw at most 599 polled cycles. uc1_short, rerun through
+``dv/bin/run_test`` with the bound monitor, gave 570 cycles exactly (599
+polled). uc1_full was rerun with the driver that
 sends the REs of a burst back to back at one RE every four cycles. The other
 rows were taken with one idle cycle after every RE at 64 antennas (one RE
 every five cycles), and every one of these tests also passes at the
@@ -601,8 +647,10 @@ and 26 at 64, the bound of the interface datasheet (section 4.6), and 32 and
 The tree tests compare the root's uplink output with the model of one chip
 holding every antenna of the tree, and tree_dl compares every downlink beat
 of every chip with the same model. The figures below are the worst over the
-seeds of each build. The weight-ready figure is the worst chip, high by at
-most the poll interval of 49 cycles.
+seeds of each build. The weight-ready figure is the worst chip. It is exact
+(section 5.1) in the rows of tree_quad and tree_quad_full. The other rows
+were polled before the exact figure was added and are high by at most the
+poll interval of 49 cycles.
 
 ================  ===========  ======  =========  ==========  =================
 test              build        runs    RE         weight      result
@@ -616,7 +664,7 @@ tree_identity     a64_l16_c2   1 of 1  185        837         same digest as
 tree_identity     a128_l16_c1  1 of 1  88         741         exact
 tree_order        a16_l4_c2    2 of 2  164        414         exact
 tree_order        a16_l4_c4    2 of 2  280        583         exact
-tree_quad         a16_l4_c4    2 of 2  280        553         exact
+tree_quad         a16_l4_c4    2 of 2  280        516         exact
 tree_crc          a16_l4_c2    2 of 2  267        499         exact
 tree_crc          a16_l4_c4    2 of 2  506        714         exact
 tree_crc_slot     a16_l4_c2    1 of 1  7,830      2,497       exact
@@ -636,8 +684,8 @@ tree_drop_data    a16_l4_c4    2 of 2  849        583         exact, 96 STALE
 tree_dl           a64_l16_c2   1 of 1  185        839         every DL beat
 tree_dl           a128_l16_c1  1 of 1  88         741         every DL beat
 tree_dl           a16_l4_c4    1 of 1  280        583         every DL beat
-tree_quad_full    a64_l16_c4   0 of 1  304        996         exact, weight
-                                                              deadline missed
+tree_quad_full    a64_l16_c4   0 of 1  304        958         BUNDLE_TO at
+                                                              CFG_BTO 835
 ================  ===========  ======  =========  ==========  =================
 
 The rows of tree_quad, tree_crc, tree_crc_slot, tree_cut_gram,
@@ -668,23 +716,37 @@ reset chip. The reset chip's links were up again 1,270 to 1,314 cycles after
 its reset. Of the REs of the burst before the reset, 14 to 38 of 48 left as
 zeros with MERGE_TO, and all 144 REs after it did.
 
-tree_quad_full (four 64-antenna chips, 256 antennas, 273 PRBs, pilot and 11
-data symbols in each of two slots, CFG_BTO 983 cycles) gave every output RE
-exact (output error -67.1 dB, SINR error 0.000 dB, 72,072 REs), no input
-stall and an RE latency of at most 304 cycles (618 ns) against 2.5 us. No
-chip raised BUNDLE_TO. The worst weight-ready times were 808, 904, 905 and
-996 cycles on chips 0 to 3, so the deepest leaf misses the 2 us (983-cycle)
-target by up to 13 cycles. These figures are high by up to the poll interval
-of 49 cycles, so the miss is not certain, but the test fails on the polled
-figure. The bundle timer does not settle it, because the interface datasheet
-(section 6.7) lets a bundle ready up to NKR_WST_SLOTS + 4 cycles after
-CFG_BTO be valid. On the RTL before the streamed Gram merge the same run gave
-1,112 cycles on the deepest leaf, and 161 of its bundles timed out.
-tree_dl_leakage_full on the same build gave 807, 903, 905 and 998 cycles.
-A frame buffer in front of wgen, so that a middle chip forwards the inverse
-without waiting for its own weight generation, was tried and left the
-figures of tree_quad and tree_quad_full unchanged (553 and 996 cycles), so
-it was not kept.
+tree_quad_full runs four 64-antenna chips (256 antennas, 273 PRBs, pilot and
+11 data symbols in each of two slots). An earlier run at CFG_BTO 983 cycles
+gave every output RE exact (output error -67.1 dB, SINR error 0.000 dB, 72,072
+REs), no input stall, an RE latency of at most 304 cycles (618 ns) against
+2.5 us and polled weight-ready times of 808, 904, 905 and 996 cycles on chips 0 to
+3, which left the deadline undecided.
+
+The exact figure decides it. Run with ``+bto=4096``, so that no bundle can
+time out, the bundles of the first slot were ready within 768, 864, 865 and
+958 cycles of their last pilot beat on chips 0 to 3 (760 to 768, 855 to 864,
+855 to 865 and 949 to 958 cycles per chip). Every chip meets the 2 us
+(983-cycle) target, the deepest leaf by 25 cycles. The architecture document
+(section 7) splits the leaf's time into its steps. The polled figures run 30
+to 40 cycles above the exact ones.
+
+The test sets CFG_BTO to 835 cycles, so that every bundle valid on every chip
+shows a ready time within 983 cycles (section 5.1). At that setting, in the
+first slot, 112 bundles on chip 3 and 22 on each of chips 1 and 2 were not
+counted valid and their REs left as zeros, so the test fails. This is not a
+deadline miss. Every exact time on chips 1 to 3 lies between 835 and 983
+cycles, where the interface datasheet (section 6.7) lets a bundle be valid or
+time out, so this black-box form of the check can pass only while every chip
+is ready within 835 cycles.
+
+On the RTL before the streamed Gram merge the run at CFG_BTO 983 gave 1,112
+polled cycles on the deepest leaf, and 161 of its bundles timed out.
+tree_dl_leakage_full on the same build gave polled figures of 807, 903, 905
+and 998 cycles. A frame buffer in front of wgen, so that a middle chip
+forwards the inverse without waiting for its own weight generation, was tried
+and left the polled figures of tree_quad and tree_quad_full unchanged (553 and
+996 cycles), so it was not kept.
 
 5.7 Sweep results
 -----------------
@@ -705,7 +767,7 @@ point       suite   error, dB  SINR error  weight    RE latency  result
                                dB          ready,    cycles
                                            cycles
 ==========  ======  =========  ==========  ========  ==========  =========
-a16_l4_c1   CI      -64.3      0.013       243       48          pass
+a16_l4_c1   CI      -64.3      0.013       203       48          pass
 a16_l8_c1   accept  -64.3      0.015       314       48          pass
 a16_l16_c1  accept  -58.7      0.019       480       48          pass
 a32_l4_c1   accept  -66.9      0.013       266       53          pass
@@ -723,7 +785,7 @@ a32_l16_c2  accept  -63.2      0.002       696       166         pass
 a64_l4_c2   accept  -66.1      0.012       503       168         pass
 a64_l8_c2   accept  -67.9      0.001       622       179         pass
 a64_l16_c2  CI      -65.6      0.000       790       185         pass
-a16_l4_c4   CI      -66.7      0.014       556       280         pass
+a16_l4_c4   CI      -66.7      0.014       516       280         pass
 a16_l8_c4   accept  -66.9      0.009       700       279         pass
 a16_l16_c4  accept  -63.2      0.002       870       280         pass
 a32_l4_c4   accept  -66.1      0.012       583       262         pass
@@ -731,14 +793,19 @@ a32_l8_c4   accept  -67.9      0.001       726       274         pass
 a32_l16_c4  accept  -65.6      0.000       894       282         pass
 a64_l4_c4   accept  -64.6      0.000       677       260         pass
 a64_l8_c4   accept  -66.4      0.000       820       286         pass
+a64_l16_c4  accept  -66.5      0.000       951       304         pass
 ==========  ======  =========  ==========  ========  ==========  =========
 
 a16_l4_c2 and a32_l4_c1 gave the same output digest, as the exact partial
 sums require. a16_l8_c1, a32_l4_c1 and a16_l4_c2 were run through make,
 and the other accept points through ``dv/bin/run_test`` on their tree_sweep
 builds, because a make of many points was seen to start every build before
-any run. a64_l16_c4 has not been run in the sweep (known issues list,
-section 3), and tree_quad_full runs that build over the full carrier.
+any run. The weight-ready figures of a16_l4_c1, a16_l4_c4 and a64_l16_c4
+are exact (section 5.1), the worst chip. The other points were polled before
+the exact figure was added and are high by at most the poll interval of 49
+cycles. Those three points were rerun through ``dv/bin/run_test`` for the
+exact figure. The chips of a64_l16_c4 were ready within 764, 858, 859 and 951
+cycles (polled 796, 892, 892 and 988).
 
 6. Open questions
 =================
@@ -816,32 +883,74 @@ formal-ci    the proofs of ``formal/ci`` (section 7.3)
 ===========  =================================================================
 
 Every bound checker runs in every build of ``test`` and ``coverage``. make
-starts the proofs first, then the runs and the builds they need in a fixed
-order with the longest first (``SLOW_TESTS`` and ``SLOW_BUILDS`` in the
-Makefile), then the coverage runs, so that short runs fill the end. Each
-mutant waits for the unmutated build of its unit, so that ccache serves the
-C++ files that the mutation leaves unchanged. Unit builds are compiled at -O0, because most unit tests run
-for seconds while their full-size builds compile for minutes. The link unit
-test and the design in the top-level builds stay at Verilator's -Os, because
-their runs take minutes. The top-level testbench's own files are compiled at
+starts the proofs first, then the top-level builds in the order of the CPU
+time of their Verilator step, which runs on one core (``SLOW_BUILDS`` in the
+Makefile), then the runs in a fixed order with the longest first
+(``SLOW_TESTS``), so that short runs fill the end. The C++ compiles of every
+build take their jobs from the job server of the same make. At the end
+``.ci/run`` lists the builds and runs of the highest CPU time
+(``dv/bin/ci_costs``), from which these lists are kept.
+
+Each mutant waits for the unmutated build of its unit, so that ccache serves
+the C++ files that the mutation leaves unchanged. gcc writes a different
+precompiled header on every build, and an identical build of seq in a second
+folder found only 4 of its 35 files in the cache. ``dv/bin/build_tb``
+therefore writes a hash of the header's inputs (the Verilator command and
+version, the make options and every generated header) beside each
+precompiled header, and ccache hashes that file in place of the header
+(``pch_external_checksum``). With it, the mutant builds of M07 and M27 each
+found 35 of their 37 files in the cache and took 18 s and 16 s of CPU time,
+against 125 s for the whole wst build (``make mutants``). Leaving the header
+out instead made the seq build take 45 % more CPU time.
+
+Unit builds are compiled at -O0, because most unit tests run for seconds
+while their full-size builds compile for minutes. The link unit test and
+the design in the top-level builds stay at Verilator's -Os, because their
+runs take minutes. The top-level testbench's own files are compiled at
 -O0 (``dv/top/common/tb_compile.mk``), because every test ends up in one
 coroutine function that gcc takes over 20 minutes to compile at -Os and
 90 seconds at -O0, and ``nkr_top`` is kept out of the testbench's files for
 this (``dv/top/common/tb.vlt``). A dl_overlap run on a16_l4_c1 took 23 s
-with this split and 24 s with the whole build at -Os.
+with this split and 24 s with the whole build at -Os. The whole a16_l4_c1
+build at -O0 compiled in about 7 % less CPU time than with this split, so the
+design keeps -Os. With ``--output-split 100000`` (58 C++ files instead of 88)
+the same build took 430 s of CPU time against 342 s with Verilator's
+default, so the default is kept.
+
+The runs below moved from CI to the accept suite (``// accept:``), because
+they repeat the scenario of a CI run on another seed, which changes only the
+random draws and the APB clock. The CI run beside each still covers its
+feature, and ``make test-<test>`` runs both. On a machine loaded about five
+times over its cores, the CI runs of accuracy, frame_wrap and corners took
+334 s, 182 s and 67 s of CPU time.
+
+============================  ============================
+accept run                    CI run of the feature
+============================  ============================
+accuracy/a64_l16_c1/2         accuracy/a64_l16_c1/1
+frame_wrap/a64_l16_c1/2       frame_wrap/a64_l16_c1/1
+corners/a64_l16_c1/2          corners/a64_l16_c1/1
+edge_bundles/a64_l16_c1/2     edge_bundles/a64_l16_c1/1
+bad_input/a64_l16_c1/2        bad_input/a64_l16_c1/1
+tree_drop/a16_l4_c4/2         tree_drop/a16_l4_c4/1
+tree_quad/a16_l4_c4/2         tree_quad/a16_l4_c4/1
+============================  ============================
 
 7.2 Coverage
 ------------
 
-``make coverage`` builds ``tb_top`` with ``--coverage-line --coverage-user`` for a16_l4_c1 and
-a16_l4_c2 and runs every ``ci`` run of these two builds on them. Every unit is
-placed in both builds, and the tree port is in use only in the two-chip
-build. The data of the runs is merged with ``verilator_coverage`` and
-summarized per unit in ``coverage.txt`` of the build folder. A point counts
-as covered when any instance of its module reaches it. Line and branch
-points come from ``rtl/``, cover points from the cover properties of the
-bound checkers. A missing data file, a failed run or a unit without points
-fails the target.
+The coverage builds (``COVERAGE_BUILDS`` in the Makefile) are a16_l4_c1,
+a16_l4_c2 and a16_l8_c4. Each is built with ``--coverage-line --coverage-user``, and every
+``ci`` run of it runs on that build and writes its coverage data, so that
+``make test`` and ``make coverage`` share the run and ``make ci`` makes no
+plain build of either. Every unit is placed in every build. The tree port is
+in use in the two- and four-chip builds, and the four-chip build has eight
+layers, so that a Gram or inverse packet spans two link frames. The data of the runs is merged with
+``verilator_coverage`` and summarized per unit in ``coverage.txt`` of the
+build folder. A point counts as covered when any instance of its module
+reaches it. Line and branch points come from ``rtl/``, cover points from the
+cover properties of the bound checkers. A missing data file, a failed run or
+a unit without points fails the target.
 
 The floors below are those of the requirements. Toggle, expression and FSM
 coverage are not collected, because they have no floor and made each
@@ -857,48 +966,62 @@ branch      90 %     as for lines
 cover       100 %    none
 ==========  =======  ==================================================
 
-The table below was measured by ``make coverage`` in the ``.ci/run`` of this
-release on a clean clone, over the 30 ``ci`` runs of a16_l4_c1 and
-a16_l4_c2. It lists the covered points of each kind over all points.
+The functions of the RAM wrappers ``nkr_ram_sp`` and ``nkr_ram_1r1w`` that
+pick a macro run at elaboration only, so they are kept out of coverage by
+Verilator ``coverage_off`` pragmas.
+
+The table below lists the covered points of each kind over all points. It
+was measured on the coverage builds of ``make coverage`` with the run recipe
+of that target and merged with ``verilator_coverage``, over the 15 ``ci``
+runs of a16_l4_c1 and ``cover_hold``, and on a16_l4_c2 over
+``tree_child_reset`` seed 1, ``tree_drop`` seed 2, ``tree_drop_data`` seed 1
+and ``cover_late_gram``. The other ``ci`` runs of a16_l4_c2 are not in it, so
+its cover figures of inv, wgen and link are below those of the full set.
 
 ======  ============  ============  ==========
 unit    line          branch        cover
 ======  ============  ============  ==========
 ing     44/45         99/104        6/8
 che     72/72         210/214       9/9
-seq     68/75         109/118       3/3
-wst     59/60         126/130       0/3
-gram    54/56         160/174       2/4
-inv     166/170       450/480       3/4
-wgen    36/38         129/136       2/3
+seq     69/76         109/118       3/3
+wst     59/60         127/130       1/3
+gram    54/56         160/174       3/4
+inv     166/170       450/480       2/4
+wgen    36/38         129/136       1/3
 mac     43/47         123/128       3/4
-post    54/57         135/146       4/5
-dl      74/75         184/186       2/3
-link    81/87         191/198       5/5
-common  283/328       42/50         3/3
+post    54/57         135/146       5/5
+dl      73/75         171/186       2/3
+link    82/87         191/198       4/5
+common  283/283       42/42         3/3
 top     none          12/12         none
 ======  ============  ============  ==========
 
-Every unit meets the line and branch floors except common (86.3 % of lines
-and 84.0 % of branches), whose missed points are the functions of the RAM
-wrappers that pick a macro, which run at elaboration only. The cover points
-of the five corner cases of the requirements are reached (``c_odd_edge_bundle``
-and ``c_zero_antenna`` in che, ``c_pilot_slot_end`` in ing,
-``c_layer_change`` in dl and ``c_replay_across_slot`` in link). The cover
-points below are missed, each for the reason given in
+Every unit meets the line and branch floors. The cover points of the five
+corner cases of the requirements are reached (``c_odd_edge_bundle`` and
+``c_zero_antenna`` in che, ``c_pilot_slot_end`` in ing, ``c_layer_change`` in
+dl and ``c_replay_across_slot`` in link). ``cover_hold`` reaches wst
+``c_no_slot`` and post ``c_overflow``, and ``cover_late_gram`` reaches gram
+``c_stale``. ``cover_child_wait`` reaches ing ``c_dat_stall`` and
+``c_overflow``, mac ``c_load_buffer_full`` and wst ``c_ld_mismatch`` in its
+own run on a16_l4_c2, which is not in the table. The cover points below are
+missed by the coverage set, each for the reason given in
 ``dv/tests/known_failures.txt``:
 
-* ing ``c_dat_stall`` and ``c_overflow``, and mac ``c_load_buffer_full``: no
-  coverage run fills mac's 16-RE look-ahead buffer,
-* wst ``c_no_slot``, ``c_ld_mismatch`` and ``c_all_wait``: no run refuses an
-  allocation or gets a MISMATCH load answer, and the five requesters never
-  wait in one cycle,
-* gram's short-frame cover and ``c_stale``: no coverage build cuts or delays
-  a child Gram frame (``tree_cut_gram`` does so on four-chip builds),
-* post ``c_overflow``: the alignment buffer is never full,
-* dl ``c_short_frame``: no link session is flushed while layer frames pass,
-* inv ``c_out_held``: wgen never holds inv's output inside a frame,
-* wgen ``c_frame_cut``: no inverse frame is cut.
+* wst ``c_all_wait``: no run keeps an uplink load reading valid weights while
+  the next pilot burst writes estimates,
+* gram's short-frame cover: it needs a child Gram packet of two link frames,
+  that is eight or more layers (``tree_cut_gram`` seed 2 reaches it on
+  a16_l8_c4),
+* dl ``c_short_frame``: it needs a session flush while a child's dl has read
+  part of a layer frame, and ``cover_flush``, which resets the root while the
+  child's downlink output is held, finds no frame partly read at the flush,
+* inv ``c_out_held`` and wgen ``c_frame_cut``: they need an inverse packet of
+  two link frames (eight or more layers), held by the root's downward port or
+  cut by a session flush, which ``cover_dn_stall`` aims at on a16_l8_c4 (its
+  run stops at the inv assertion ``a_stall_ends``, so neither is measured). At
+  four layers wgen takes a frame's body without a stall and the downward
+  port stages a 7-beat inverse packet whole, so no way to reach either point
+  there was found.
 
 Each unit and kind below its floor is listed in
 ``dv/tests/known_failures.txt`` as ``coverage:<unit>:<kind>`` and reported as
@@ -919,14 +1042,29 @@ The proofs and their measured times are listed below.
 proof                  method                                    time
 =====================  ========================================  ===========
 link/nkr_link          abc pdr, unbounded                        391 s
+link/nkr_link_e2e      abc bmc3, bounded, 89 cycles from reset   38 min loaded
 wst/nkr_wst            bounded, 16 cycles from reset             405 s
 ci/nkr_link_kind       k-induction at depth 8, unbounded         1 s
-ci/nkr_wst_bmc         bounded, 14 cycles from reset             89 to 101 s
+ci/nkr_wst_bmc         bounded, 14 cycles from reset             373 s loaded
 =====================  ========================================  ===========
 
-On a machine loaded about 3.5 times over its cores, ci/nkr_wst_bmc took
-373 s and once ran past its 600 s limit, which fails the target.
+The link proofs are described in the tree port document (section 12.7).
+ci/nkr_wst_bmc took 373 s on a machine loaded about 3.5 times over its
+cores and once ran past a 600 s limit, so its limit is 1,500 s. At 13 cycles
+it took 381 s (``make formal-ci``) on a machine loaded about six times over
+its cores, where the 14th cycle alone took over five minutes. The times
+without a note were measured on an unloaded machine.
+Neither weight-store bound reaches the whole life of a bundle (allocated,
+written, read, superseded and released). Unbounded runs of the same harness
+by abc pdr, one at this size for 70 minutes and one with one spare slot
+instead of 8 for 50 minutes, each proved one of the 9 properties and decided
+no other before they were stopped, so no weight-store proof is unbounded.
 
-A bounded check of the link from reset would prove nothing, because a port
-stays quiet for 1,024 cycles after reset, so the CI form proves the same
-properties by induction instead.
+A bounded check of the link from reset at the design's timers would prove
+nothing, because a port stays quiet for 1,024 cycles after reset. The CI
+form of the port control proof is therefore an induction, and the delivery
+proof uses shorter timers.
+
+``make model`` checks the Murphi models of the tree port and the weight
+store (tree port document, section 10) with a limit of 300 s a run, outside
+CI. Each run prints its states and time.
