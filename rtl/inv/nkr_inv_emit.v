@@ -134,7 +134,11 @@ module nkr_inv_emit #(
   wire em_release;
   reg em_buf_q;
 
-  assign buf_free = ~bf_busy_q;
+  // A pass waits until every field row of the last pass is in, because
+  // fill_buf_q steers all field rows to one buffer
+  wire fill_open = bf_busy_q[fill_buf_q] && !bf_ready_q[fill_buf_q];
+
+  assign buf_free = ~bf_busy_q & {2{!fill_open}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
