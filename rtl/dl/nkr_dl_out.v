@@ -198,7 +198,9 @@ module nkr_dl_out #(
   assign dl_out_tvalid = dl_fifo_rd_valid;
   assign dl_out_tdata  = dl_fifo_head[NKR_BEAT_W-1:0];
   assign dl_out_tuser  = dl_fifo_head[NKR_BEAT_W+:NKR_DL_OUT_USER_W];
-  assign dl_out_tlast  = dl_fifo_head[FIFO_W-1];
+  // TLAST comes from RAM data that has no reset, so it is held low with
+  // TVALID to keep the output known from reset on
+  assign dl_out_tlast  = dl_out_tvalid && dl_fifo_head[FIFO_W-1];
   assign dl_out_pop    = dl_out_tvalid && dl_out_tready;
 
   // ==========================================================================

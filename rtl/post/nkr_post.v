@@ -491,7 +491,9 @@ module nkr_post #(
   assign ul_out_tvalid = cfg_root && out_rd_valid;
   assign ul_out_tdata  = out_rd_data[NKR_BEAT_W-1:0];
   assign ul_out_tuser  = out_rd_data[NKR_BEAT_W+:NKR_UL_OUT_USER_W];
-  assign ul_out_tlast  = out_rd_data[NKR_BEAT_W+NKR_UL_OUT_USER_W];
+  // TLAST comes from RAM data that has no reset, so it is held low with
+  // TVALID to keep the output known from reset on
+  assign ul_out_tlast  = ul_out_tvalid && out_rd_data[NKR_BEAT_W+NKR_UL_OUT_USER_W];
   assign out_rd_ready  = cfg_root ? ul_out_tready : pack_pop;
 
   // --------------------------------------------------------------------------
