@@ -321,16 +321,11 @@ flow_home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point to OpenROAD-flow-scripts" >&2; exit 1; }
 
 # The whole design does not fit one run, so each unit is synthesized at full
-# size on its own and timed with the port budgets of nkr.sdc. A unit may be
-# run at fewer layers with SYNTH_LAYERS_<unit>, which keeps every datapath
-# width.
-SYNTH_UNITS ?= ing seq post wgen wst che inv gram mac link dl
-
-# At 16 layers mac holds 256 and gram 136 complex MACs, about 2.4 and 1.3
-# million cells. che, at 1.1 million cells, takes 72 minutes, so these two
-# are run at fewer layers.
-SYNTH_LAYERS_mac  ?= 4
-SYNTH_LAYERS_gram ?= 8
+# size on its own and timed with the port budgets of nkr.sdc. The replicated
+# modules of mac, gram, inv, che and dl are mapped once (syn/config.mk,
+# Hierarchy). A unit may be run at fewer layers with SYNTH_LAYERS_<unit>,
+# which keeps every datapath width. Units are listed small first.
+SYNTH_UNITS ?= seq ing post wgen wst link dl che inv gram mac
 
 SYNTH_DIR   := $(BUILD_DIR)/syn
 SYNTH_ROWS  := $(SYNTH_UNITS:%=$(SYNTH_DIR)/rows/%)
@@ -385,8 +380,15 @@ PNR_NAME   := $(PNR_UNIT)_$(PNR_BUILD)
 # A replicated module is laid out as PNR_UNIT=<unit>_<module>, on the module
 # itself (PNR_TOP_<name> with the parameters PNR_PARAMS_<name>) or on a top
 # of its own in syn/pnr_<name>.v, which is added to the file list.
-PNR_TOP_inv_stage    := nkr_inv_stage
-PNR_PARAMS_inv_stage  = N $(pnr_layers) STAGE 0 ROW_W $(PNR_ROW_W_$(pnr_layers)) GRP_W $(PNR_GRP_W_$(pnr_layers))
+PNR_TOP_che_dsp_lane     := nkr_che_dsp_lane
+PNR_TOP_che_est_comp     := nkr_che_est_comp
+PNR_TOP_che_resid_scale  := nkr_che_resid_scale
+PNR_TOP_dl_lane          := nkr_dl_lane
+PNR_TOP_gram_cmac        := nkr_gram_cmac
+PNR_PARAMS_gram_cmac     := DIAG 0
+PNR_TOP_mac_cmac         := nkr_mac_cmac
+PNR_TOP_inv_stage        := nkr_inv_stage
+PNR_PARAMS_inv_stage      = N $(pnr_layers) ROW_W $(PNR_ROW_W_$(pnr_layers)) GRP_W $(PNR_GRP_W_$(pnr_layers))
 
 # Row and group index widths of inv by layers, as nkr_inv derives them
 PNR_ROW_W_4  := 2
@@ -447,19 +449,22 @@ pnr-rows:
 # The netlist is built at GATE_BUILD from the netlists that the flow
 # synthesizes for layout (make pnr-size), one a unit, and the top level
 # synthesized with its units as blackboxes. Synthesized whole, nkr_top did
-# not leave Yosys' first optimization passes within 4 GB. che and mac keep
-# their 16 lanes at every build and are the largest units, so they stay RTL
-# (GATE_RTL_UNITS). gate-sim runs GATE_TEST of tb_top on the netlist in
-# Verilator, with the cells' Liberty functions written out by Yosys, the RAM
-# macro models of dv/models and none of the bound checkers, which need the
-# RTL hierarchy. The harness sets the build parameters of nkr_top, which the
-# netlist no longer has (PINNOTFOUND). gate-x starts the netlist from X in Icarus with the PDK's
-# cell models and checks the control outputs after both resets.
+# not leave Yosys' first optimization passes within 4 GB. The units of
+# GATE_UNITS are gates and the rest RTL. Verilator stays within 4 GB with
+# about 60,000 cells of gates (seq and wst, or wgen), and Icarus with about
+# 200,000.
+#
+# gate-sim runs GATE_TEST of tb_top on the netlist in Verilator, with the
+# cells' Liberty functions written out by Yosys, the RAM macro models of
+# dv/models and none of the bound checkers, which need the RTL hierarchy.
+# The harness sets the build parameters of nkr_top, which the netlist no
+# longer has (PINNOTFOUND). gate-x starts the netlist from X in Icarus with
+# the PDK's cell models and checks the control outputs after both resets.
 GATE_BUILD     ?= 16_4_2
 GATE_TEST      ?= gate_smoke
 GATE_SEED      ?= 1
-GATE_UNITS     ?= seq ing wst gram inv wgen post dl link
-GATE_RTL_UNITS ?= che mac
+GATE_UNITS     ?= seq wst
+GATE_RTL_UNITS ?= ing gram inv wgen post dl link che mac
 GATE_DIR       := $(BUILD_DIR)/gate/$(GATE_BUILD)
 GATE_CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBS       = $(FLOW_HOME)/platforms/asap7/lib/NLDM

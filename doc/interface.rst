@@ -25,10 +25,12 @@ parameter         default  legal values
 ================  =======  ===========================================
 NKR_ANTENNAS      64       16, 32, 64, 128
 NKR_LAYERS        16       4, 8, 16
-NKR_PRBS          273      1 to 273
+NKR_PRBS          273      2 to 273
 ================  =======  ===========================================
 
-``NKR_BEATS = NKR_ANTENNAS / 16`` beats carry one RE.
+``NKR_BEATS = NKR_ANTENNAS / 16`` beats carry one RE. The weight store
+holds ``NKR_PRBS / 2`` bundles besides its spare slots, so a build needs at
+least two PRBs.
 
 Every combination of these values is a legal build. K must not exceed the
 antennas of the whole tree, because the Gram matrix is then singular. The
