@@ -18,13 +18,24 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-make synth on the full design               run unit by unit; mac and gram only at
-                                            reduced layer counts, link and dl not
-                                            synthesized, and che and inv as listed
-                                            in section 3
-make pnr                                    laid out for seq only, from the previous
-                                            release's RTL; the layout of the current
-                                            seq did not finish (README)
+make synth on the full design               seq, ing and dl have full-size rows on
+                                            this release's RTL, post a setup figure
+                                            and wgen a cell count; che, wst, link,
+                                            inv, gram and mac were not synthesized
+                                            on this release (README, Synthesis)
+make pnr                                    no layout finished on this release; seq
+                                            at full size and wst at 16_4_2 stopped
+                                            in detailed routing and global
+                                            placement, and wgen, ing, post, link's
+                                            tree port and inv's elimination step
+                                            exceed the layout size (README, Layout)
+gate-level simulation of the whole netlist  ``make gate-sim`` passes with two or
+                                            three units as gates at a time (seq,
+                                            wst, wgen), because nkr_top synthesized
+                                            whole did not leave Yosys within 4 GB
+                                            and a Verilator build of more gate-level
+                                            units went past 4.5 GB; che and mac
+                                            stay RTL in every run
 ==========================================  ==========================================
 
 3. Failing tests and unmet targets
@@ -50,46 +61,27 @@ timeout check of the 2 us deadline        64-antenna chips are 768, 864, 865 and
                                           applies only to a bundle never
                                           written, would let the check run at
                                           983 and is not built
-timing of che at 2,035 ps                 ``make synth-che`` failed by up to 284 ps
-                                          at 3,925 end points before the estimate,
-                                          residual and accumulator stages were
-                                          split into smaller multiplies and single
-                                          carry chains, and it has not been run
-                                          since; the failing stages hold one
-                                          multiply or one add, and the cause is not
-                                          found (the flow maps carry chains with
-                                          Kogge-Stone adders)
-timing of inv                             ``make synth-inv`` gets through Yosys once
-                                          each elimination step is kept as its own
-                                          module (65 minutes to ABC), but ABC had
-                                          mapped 15 of the 17 modules when the run
-                                          ended, so no figure is given
-timing of mac at 16 layers                not run (past 12 GB at 4 layers); at 2
-                                          layers the registers met 2,035 ps with
-                                          100 ps to spare and two handshake ports
-                                          that passed through one gate failed the
-                                          half-period port budget by 39 ps; the
-                                          downlink load request is now registered,
-                                          which removes that path, and mac has not
-                                          been synthesized since
-timing of gram at 16 layers               not run; 8 layers met 2,035 ps with
-                                          634 ps to spare, before Gram frames were
-                                          streamed through the merge
-timing of dl                              ``make synth SYNTH_UNITS=dl`` failed by
-                                          459 ps at 771 end points, in the
-                                          calibration multiply and the rounded
-                                          complex sum of its output stage, each
-                                          alone in its stage and mapped with
-                                          rippled carries as in che; its event
-                                          outputs have since been registered,
-                                          and dl has not been synthesized since
-coverage floors                           ``make coverage`` on this release: common
-                                          line 86.3 % and branch 84.0 %, and the
-                                          cover points of ing, wst, gram, inv,
-                                          wgen, mac, post and dl; each is listed
-                                          with its reason in
+timing of che, wst, link, inv, gram, mac  ``make synth-<unit>`` was not run on
+and wgen at full size                     this release's RTL, or ended before its
+                                          timing report; the earlier che figure
+                                          (-284 ps) came from mapping every copy
+                                          of its lanes flat, which the merged
+                                          lane modules of this release replace
+hold at the fast corner before repair     seq -6 ps at the ``irq`` output against
+                                          its -50 ps minimum budget, ing and dl
+                                          -2 ps at RAM and register-file write
+                                          data (``make synth``), all before
+                                          clock tree synthesis and hold repair
+coverage floors                           the cover points wst ``c_all_wait``, dl
+                                          ``c_short_frame``, inv ``c_out_held``
+                                          and wgen ``c_frame_cut`` are not
+                                          reached in the coverage builds; each
+                                          is listed with its reason in
                                           ``dv/tests/known_failures.txt`` and
-                                          reported as XFAIL
+                                          reported as XFAIL; lines and branches
+                                          of every unit are at 90 % or more in
+                                          the merged runs of section 7.2 of the
+                                          verification document
 CI time                                   above the ten-minute aim; ``make ci``
                                           took 2,666 s on this 8-core machine
                                           (296 CPU minutes) for ten top-level
@@ -124,6 +116,11 @@ are not fixed in this release.
   timeout of 32,768 cycles at reset, so up to that much input can be dropped
   with FIFO_OVF. Software can lower CFG_BTO when every bundle has two or more
   PRBs (interface datasheet, section 6.7).
+* The inv checker requires the inverse pipeline to restart within 4,000
+  cycles (``a_stall_ends``), a bound not derived from the link timers. A cut
+  of the down line of more than about 3,100 cycles holds the fork legally for
+  longer (cut, replay timer, round trip and window replay), so such a test
+  would fail the checker without a design fault.
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
 * Coverage shortfalls remain in the cover points of ing and mac (no

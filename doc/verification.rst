@@ -399,7 +399,10 @@ cover_flush         a root reset while the child's downlink output is held, then
                     the root rejoins (a16_l4_c2)
 cover_dn_stall      the down line to chip 1 cut during inverse traffic, then a
                     root reset between the two link frames of an inverse packet
-                    (a16_l8_c4)
+                    (a16_l8_c4); its first run found inv starting a row pass
+                    before the previous pass's field rows were in, after the
+                    cut had stalled the inverse output, which deadlocked the
+                    root's inverter and is now fixed
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)

@@ -51,7 +51,7 @@ The state of each part is given below. What does not yet work is listed in
 | --- | --- |
 | ing, che, wst, gram, inv, wgen, mac, post, seq, link, dl | built, unit tests pass (`make test`) |
 | one-chip uplink | every top-level test passes bit for bit against the model, at one RE every four cycles |
-| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a child's core reset; four 64-antenna chips miss the 2 us weight deadline on the deepest leaf by up to 13 cycles (known issue) |
+| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a child's core reset; four 64-antenna chips have their weights within 958 cycles of the 983-cycle deadline, timed exactly, but the black-box form of that check at CFG_BTO 835 fails (known issue) |
 | downlink | every beat matches the downlink model on one chip and on trees of two and four chips, at one RE every four cycles with the array free |
 
 ## Documents
@@ -80,7 +80,7 @@ for synthesis.
 | `make lint` | Verible's format check of rtl/, then Verilator -Wall and slang on the builds 64/16, 16/4 and 32/8 |
 | `make elab` | Yosys elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its unit test |
-| `make coverage` | line, branch and cover-point coverage of the one- and two-chip 16-antenna builds against the floors |
+| `make coverage` | line, branch and cover-point coverage against the floors, from the CI runs of the builds a16_l4_c1, a16_l4_c2 and a16_l8_c4, which run on instrumented builds for test and coverage alike |
 | `make formal-ci` | the bounded and inductive proofs of `formal/ci` |
 | `make ci` | every CI target in one make, as `.ci/run` runs it |
 | `make accept` | full-size acceptance runs (outside CI) |
@@ -89,7 +89,10 @@ for synthesis.
 | `make numerics` | inverter numerics study and model cross-check (outside CI) |
 | `make synth` | ASAP7 synthesis and timing, unit by unit (outside CI) |
 | `make synth-probe` | ASAP7 timing of the array arithmetic (outside CI) |
-| `make pnr` | ASAP7 layout of one unit, `PNR_UNIT` (seq by default), through routing and the finish stage (outside CI) |
+| `make pnr` | ASAP7 layout of one unit or replicated module, `PNR_UNIT`, at the build `PNR_BUILD`, through routing and the finish stage (outside CI) |
+| `make pnr-size` | cell count of `PNR_UNIT` at `PNR_BUILD` after the flow's synthesis (outside CI) |
+| `make gate-sim` | one top-level test on the netlist at 16_4_2 in Verilator (outside CI) |
+| `make gate-x` | the netlist at 16_4_2 from X in Icarus, every control output known after both resets (outside CI) |
 
 CI runs `.ci/run`, which installs its Debian packages and runs `make ci`,
 which makes `lint`, `test`, `elab`, `mutants`, `coverage` and `formal-ci` in
@@ -109,7 +112,7 @@ requirements.
 
 | figure | value | target | make target |
 | --- | --- | --- | --- |
-| one chip, weights ready after the last beat of a bundle's last pilot RE, worst of 2,176 bundles | 610 cycles (1.24 us) | 2 us | `make accept` (uc1_full) |
+| one chip, weights ready after the last beat of a bundle's last pilot RE, timed at the store's valid write | 570 cycles (1.16 us) over 24 PRBs; 610 cycles (1.24 us) by a poll over 2,176 bundles in the previous release's uc1_full | 2 us | `make test-uc1_short`, `make accept` (uc1_full) |
 | one chip, RE latency from the last input beat | 64 cycles (130 ns) | 1.5 us | `make accept` (uc1_full) |
 | one chip, bias-free output error against double-precision MMSE or ZF | -54.4 dB | below -45 dB | `make accept` (uc1_full) |
 | one chip, SINR error up to 30 dB | 0.032 dB | 0.2 dB | `make accept` (uc1_full) |
@@ -117,10 +120,12 @@ requirements.
 | output and SINR error from -6 to -42 dBFS, K = 1 and 16, up to 30 dB condition number, 12 PRBs a point | -52.5 dB, 0.034 dB | below -45 dB, 0.2 dB | `make test-accuracy` |
 | the same at 100 PRBs a point | -54.0 dB, 0.034 dB | below -45 dB, 0.2 dB | `make accept` (accuracy_full) |
 | two 16-antenna chips, weights ready and RE latency | 414 cycles (842 ns), 164 cycles (334 ns) | 2 us, 2.5 us | `make test-tree_pair` |
-| four 16-antenna chips in a tree of depth two, weights ready, RE latency | 553 cycles (1.13 us), 280 cycles (570 ns) | 2 us, 2.5 us | `make test-tree_quad` |
-| four 64-antenna chips over 273 PRBs, weights ready on the deepest leaf, RE latency | 996 cycles (2.03 us) by a poll high by up to 49 cycles, 304 cycles (618 ns), every output bit-exact | 2 us (known issue), 2.5 us | `make accept` (tree_quad_full) |
+| four 16-antenna chips in a tree of depth two, weights ready, RE latency | 516 cycles (1.05 us) timed exactly, 280 cycles (570 ns) | 2 us, 2.5 us | `make test-tree_quad` |
+| four 64-antenna chips over 273 PRBs, weights ready per chip timed at the store's valid write (root, middle, middle, deepest leaf), RE latency | 768, 864, 865 and 958 cycles (1.95 us on the deepest leaf) over the 136 bundles of the first slot, 304 cycles (618 ns), every output of that slot bit-exact | 2 us, 2.5 us | `make accept` (tree_quad_full, `NKR_RUN_ARGS=+bto=4096`) |
+| the same as a black-box check: CFG_BTO at 2 us less the store's decision window of 148 cycles, no bundle invalid | fails, bundles of chips 1 to 3 ready between 855 and 958 cycles time out inside the window | no bundle invalid (known issue) | `make accept` (tree_quad_full) |
 | four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 714 cycles (1.45 us), 506 cycles (1.03 us), outputs bit-exact | reported | `make test-tree_crc` |
-| sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, 26 of 27 points run | worst error -58.7 dB, SINR error 0.019 dB, weights 894 cycles, latency 64 cycles on one chip, 185 on two and 286 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
+| sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, all 27 points | worst error -58.7 dB, SINR error 0.019 dB, weights 951 cycles timed exactly at a64_l16_c4 (other points by a poll, up to 894), latency 64 cycles on one chip, 185 on two and 304 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
+| 136 one-PRB bundles at the reset value of CFG_BTO (32,768 cycles), last bundle ready | 5,575 cycles on a 64-antenna chip, 9,238 on a 128-antenna chip, 5,719 on two 64-antenna chips, every bundle valid and every RE exact | every bundle valid | `make accept` (bundles_1prb_full) |
 | two 64-antenna chips against one 128-antenna chip | equal digests of every output bit, both bit-exact to the model | bit identity | `make test-tree_identity` |
 | MMSE near-singularity at the reset threshold 64.0 sigma^2, identical-user bundles flagged and use case 1 bundles flagged falsely | 9,840 of 9,840 and 0 of 9,864 | every identical-user bundle | `nkr_model_check mmth` (doc/verification.rst, section 3) |
 | tree port, detector frames at five REs a 16-beat frame over a 49-cycle hop | 0.800 beats a cycle taken, no credit stall | line rate | `make test-link` |
@@ -135,68 +140,106 @@ requirements.
 | longest APB transfer out of reset | 66.6 ns | 10 pclk + 24 clk | `make accept` (uc1_full) |
 | complex 18x18 MAC, four-multiply stage, slow corner | 1,412 ps | 2,035 ps | `make synth-probe` |
 
-The accept runs uc1_full, accuracy_full, reconfig_full (both seeds),
-dl_leakage_full, tree_dl_leakage_full and tree_quad_full were run on this
-release's RTL, before the event outputs of link and dl were registered for
-timing. Every one passed except tree_quad_full (known issue).
+The accept runs accuracy_full, reconfig_full, dl_leakage_full and
+tree_dl_leakage_full were run on the previous release's RTL and not again.
+tree_quad_full, the a64_l16_c4 point of tree_sweep and bundles_1prb_full were
+run on this release's RTL before the replicated arithmetic was moved into
+modules of its own and before the inverter and TLAST fixes, and tree_quad_full
+was ended after its first slot. uc1_full was not run to its end on this
+release. Weight-ready times are now taken by a bound monitor at the metadata
+write that marks a bundle valid. The poll of BUNDLE_OK is kept as a
+cross-check and reads 30 to 40 cycles later.
 
 ## Synthesis
 
 The whole design at full size holds about 3.5 million cells and does not fit
 one run on the 24 GB machine, so `make synth` synthesizes each unit on its own
-at 64 antennas and 273 PRBs, from one configuration and one SDC, and times it
-at the slow corner with ideal clocks and the port budgets of `syn/nkr.sdc`.
-Slack is the worst setup slack after gate sizing and before placement.
+at 64 antennas, 16 layers and 273 PRBs, from one configuration and one SDC,
+and times it with ideal clocks and the port budgets of `syn/nkr.sdc`, setup at
+the slow corner (WC) and hold at the fast corner (BC). Slack is taken after
+gate sizing and before placement, and hold before any hold repair.
 
-| unit | size run | cells | area, um^2 | worst setup slack, ps | RTL |
-| --- | --- | --- | --- | --- | --- |
-| ing | full size | 109,389 | 17,144 | +423 | before this release's changes |
-| seq | full size | 18,003 | 2,468 | +320 | before this release's changes |
-| post | full size | 263,734 | 56,914 | +139 | this release |
-| wgen | full size | 131,538 | 38,462 | +202 | before this release's changes |
-| wst | full size | 147,241 | 264,850 | +124 | this release |
-| che | full size | 1,155,196 | 180,235 | -284 | before the last estimate, residual and accumulator changes |
-| gram | 8 layers (36 complex MACs) | 357,005 | 49,770 | +634 | this release |
-| inv | full size | not finished (through Yosys in 65 minutes, ABC ended after 15 of 17 modules) | | | this release |
-| mac | 2 layers (32 complex MACs) | 426,468 | 57,280 | -39 at two feed-through ports, +100 register to register | before the downlink load request was registered |
-| link | full size | 160,087 | 50,402 | +439 | this release |
-| dl | full size | 395,078 | 53,926 | -459 | before the event outputs were registered |
+The flow's ABC scripts set no required time, so ABC's area recovery slows
+every path of a module down to that module's longest path. A unit that holds
+many copies of one block, and a stage that holds one multiply beside an
+over-long stage, therefore failed although the stage alone met the period
+(`make synth-probe`, probes relax and split). The replicated block of each
+large unit (a complex MAC of mac and gram, a lane of dl and che, an
+elimination step of inv) is now a module of its own, which
+`syn/canonicalize.tcl` merges across its instances and keeps, so that ABC
+maps it once and relaxes it only to its own longest path. The rest of each
+unit is flattened. With this dl went from -459 ps to +307 ps.
 
-wst's grants are combinational from the requests, so `syn/nkr.sdc` splits the
-request-to-grant loop through the requesting unit and wst by measured
-segments rather than giving each side half the period. che failed by up to
-284 ps in stages that hold a single multiply or a single add, although the
-flow maps every carry chain with Kogge-Stone adders; those stages have since
-been split into smaller multiplies and single carry chains, and che has not
-been synthesized again. inv gets through Yosys' optimization passes only
-with each elimination step kept as its own module, and its run had not
-ended when this release was made. mac failed only at two handshake ports
-that passed through one gate between two half-period budgets, a path that
-the registered downlink load request has since removed. dl failed by up to
-459 ps at 771 end points, in the calibration multiply and the rounded complex
-sum of its output stage, each alone in its stage and mapped with rippled
-carries as in che. Its error and count outputs failed the port budget by
-314 ps and have since been registered, and dl has not been synthesized since.
-The port list of `syn/nkr.sdc` now gives half-period budgets to the link and
-dl ports driven through logic and to the nets that the top-level forks
-select. link was run with it, after its dropped-packet report was
-registered, and no other unit was. link and dl were run one at a time with
-`make synth SYNTH_UNITS=link` and `SYNTH_UNITS=dl`. Hold at the fast corner with ideal clocks was between
--22 ps (che) and +8 ps on every unit run, before any hold repair.
+The figures below are those of `make synth-<unit>` on this release. The
+RTL column gives the commit whose RTL of that unit was run.
+
+| unit | cells | area, um^2 | setup WC, ps | hold BC, ps | wall time | peak memory | RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| seq | 25,241 | 3,436 | +290 | -6 at the `irq` output (register to register +31) | 21 min | 0.5 GB | 0b24aca, before the reset value of CFG_BTO was raised |
+| ing | 109,946 | 17,215 | +498 | -2 at a register file's write data | 39 min | 0.8 GB | 21df859 |
+| dl | 417,126 | 56,164 | +307 | -2 at a RAM's write data | 95 min | 2.3 GB | 21df859 |
+| post | 262,425 | 56,453 | +312 | not reported, the run ended before its hold report | | | 21df859 |
+| wgen | 135,438 | 38,735 | not reported, the run ended in its timing step | | | | 21df859 |
+| che, wst, link, inv, gram, mac | not run on this release | | | | | | |
+
+The wall times are those of a machine loaded four to six times over its
+cores. The hold figures at BC are before clock tree synthesis and hold
+repair, and the layout repairs them (below). `syn/nkr.sdc` lists the unit
+ports driven through logic after their last register, refreshed from the
+full-size elaboration of this release. The weight-store grant loop segments
+(architecture document, section 8.1) are reported by `syn/timing.tcl` in
+`loop_segments.txt`, but none of the units that hold the loop (wgen, gram,
+wst) finished its timing on this release, so no segment figure is given.
 
 ## Layout
 
-`make pnr` places and routes one unit at full size with the settings and
-port budgets of synthesis, at the slow corner, with clock tree synthesis and
-hold repair. Only seq has been laid out, from the RTL of the previous
-release, before the DL_SAT a registers and the STALE_EPOCH bit and counter
-were added. The figures below are those of the finish stage.
+`make pnr PNR_UNIT=<unit> PNR_BUILD=<antennas>_<layers>_<prbs>` places and
+routes one unit, or one replicated module of a unit (`PNR_UNIT=mac_cmac`,
+`inv_stage`, `che_dsp_lane` and the others listed in the Makefile), through
+detailed routing and the finish stage, from the one `syn/config.mk` and
+`syn/nkr.sdc` of synthesis, and `syn/pnr_row.py` reads the flow's reports
+into a table row, failing on any missing or unparsed report. A layout should
+stay near or below 50,000 cells, so a unit is laid out at full size where it
+fits, otherwise at the smallest legal build (16 antennas, 4 layers, 2 PRBs),
+and a unit that keeps 16 lanes at every build by its largest replicated
+module at full size. The cell counts below are those of the flow's synthesis
+(`make pnr-size`), flat, on this release's RTL.
 
-| unit | cells | area, um^2 | utilization | worst setup slack, ps | worst hold slack, ps | route DRC | power | wall time | peak memory | make target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| seq | 24,333 | 2,886 (die 6,842) | 47 % | +118.0 at 2,035 | +2.9 | 0 | 7.2 mW | 62 min | 6.7 GB | `make pnr` |
+| unit or module | cells at full size | cells at 16_4_2 | what is laid out |
+| --- | --- | --- | --- |
+| seq | 25,241 | 14,818 | full size; stopped in detailed routing (below) |
+| wst | 147,241 (previous release) | 33,610 | 16_4_2; stopped in global placement |
+| mac, one complex MAC (mac_cmac) | 9,593 | | full size; clock tree stage met setup by +523 ps and hold by +0.7 ps, detailed routing not finished when this release was made |
+| wgen | 135,438 | 57,731 | not laid out, too large at the smallest build |
+| ing | 109,946 | 107,858 | not laid out, keeps 16 lanes and has no lane module |
+| post | 262,425 | 138,068 | not laid out, no replicated module |
+| link, one tree port (`syn/pnr_link_port.v`) | 55,354 | | not laid out, stopped at floorplan |
+| inv, one elimination step (inv_stage) | 103,475 | 91,788 | not laid out, too large |
+| che lanes (che_resid_scale, che_dsp_lane, che_est_comp) | 8,437, 7,850, 5,158 | | not started |
+| dl, gram, che, mac whole | | not measured | |
 
-A layout of the current seq did not finish. Its first run was stopped by the
-machine's memory limit in detailed routing while other jobs ran beside it,
-and the second, resumed at detailed routing, was ended with 611 routing
-violations left after two iterations to free the machine for the tests.
+No layout reached the finish stage on this release, so there is no layout
+figure. The layout of seq at full size was stopped by the machine's memory
+limit in detailed routing once, and was ended at 40 % of its first routing
+iteration with 1,393 violations when the session's processes ended. The
+last finished layout is that of seq on an older RTL (24,333 cells, +118 ps
+setup, +2.9 ps hold, no route DRC, `make pnr`).
+
+## Gate-level checks
+
+`make gate-sim` builds the netlist at 16_4_2 from the flow's per-unit
+netlists and a top level synthesized with its units as blackboxes, because
+nkr_top synthesized whole did not leave Yosys' first passes within 4 GB. The
+units of `GATE_UNITS` are gates and the rest stay RTL, and the test
+`gate_smoke` (smoke over 2 PRBs) runs on it in Verilator with the cells'
+Liberty functions and the RAM models of `dv/models`. With seq, wst and the
+top level as gates it passed, every one of 72 output REs equal to the model,
+and with wgen as gates it passed. Larger sets of gate-level units went past
+4.5 GB in Verilator and were not run, and che and mac stayed RTL in every run.
+
+`make gate-x` starts the same netlist from X in Icarus with the PDK's cell
+models, every flop and RAM bit X, applies both resets and checks every
+control output for 2,000 cycles. It failed on `ul_out_tlast` and
+`dl_out_tlast`, which came from FIFO RAM data with no reset while TVALID was
+low. Both are now held low with TVALID, and `make gate-x` has not been run
+again.
