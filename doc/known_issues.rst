@@ -61,6 +61,25 @@ timeout check of the 2 us deadline        64-antenna chips are 768, 864, 865 and
                                           applies only to a bundle never
                                           written, would let the check run at
                                           983 and is not built
+cover_dn_stall (a16_l8_c4, seed 1), a     in slot 2 the root is reset right
+root reset after an inverse packet's      after sending a link frame that holds
+first link frame                          only the tag beat of an inverse packet;
+                                          the root rejoins in a new session, but
+                                          in the next slot the root validates 3
+                                          of 24 bundles and chips 1 to 3 none,
+                                          BUNDLE_TO is raised on every chip and
+                                          every RE of the slot leaves as zeros
+                                          with INVALID, while wgen on the
+                                          children never sees a cut packet;
+                                          the reading that the children's
+                                          receive path holds the tag beat
+                                          without last, so the root's inverse
+                                          stream stops for lack of credits, is
+                                          not confirmed, and whether the
+                                          stimulus (a pilot symbol stopped
+                                          part way) is legal is not settled, so
+                                          this may be a hang of the inverse
+                                          stream after a root reset
 timing of che, wst, link, inv, gram, mac  ``make synth-<unit>`` was not run on
 and wgen at full size                     this release's RTL, or ended before its
                                           timing report; the earlier che figure
