@@ -146,6 +146,10 @@ are not fixed in this release.
   of the down line of more than about 3,100 cycles holds the fork legally for
   longer (cut, replay timer, round trip and window replay), so such a test
   would fail the checker without a design fault.
+* The outputs ``cmac_*_next`` of nkr_gram_cmac and ``out_valid`` of
+  nkr_inv_stage are driven through logic after their last register, but
+  ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
+  optimistic for a layout of those modules alone.
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
 * Coverage shortfalls remain in the cover points of ing and mac (no

@@ -69,18 +69,18 @@ set reset_pattern {^(rst_n|presetn)$}
 set loop_requests {wgen_rd_req wgen_wr_req gram_rd_req ld0_rd_req ld1_rd_req}
 set loop_grants   {wst_wgen_rd_gnt wst_wgen_wr_gnt wst_gram_rd_gnt wst_ld0_rd_gnt wst_ld1_rd_gnt}
 
-# Unit ports driven through logic (a mux, gate or feed-through after the last
-# register), found in the elaborated RTL of the default build, including the
-# nets that the top level gathers or selects through gates. The list must be
-# refreshed when a unit changes which outputs it registers.
+# Unit ports driven through logic (a mux, gate, RAM read or feed-through
+# after the last register), found in the elaborated RTL of the default
+# build, including the nets that the top level gathers or selects through
+# gates. The list must be refreshed when a unit changes which outputs it
+# registers.
 set shared_ports {
-  che_pil_rdata        che_wr_quad          che_wr_slot
+  che_pil_rdata
   dl_dn_data           dl_dn_last           dl_dn_valid          dl_mac_ld_bundle
   dl_mac_ld_gen        dl_mac_ld_valid      dl_mac_set           dl_mac_user
   dl_mac_valid         dl_mac_zero          dl_up_dl_ready
   gram_err             gram_inv_data        gram_inv_last        gram_inv_valid
-  gram_taken_slot      gram_taken_valid     gram_up_data
-  gram_up_last         gram_up_valid
+  gram_up_data         gram_up_last         gram_up_valid
   ing_dat_bundle       ing_dat_data         ing_dat_flags        ing_dat_gen
   ing_dat_last         ing_dat_snap         ing_dat_tag          ing_dat_valid
   inv_dn_data          inv_dn_last          inv_dn_valid         inv_err
@@ -95,8 +95,7 @@ set shared_ports {
   mac_dat_ready        mac_dl_beat          mac_dl_ld_ready      mac_dl_ld_set
   mac_dl_ready         mac_dl_user          mac_re_bundle        mac_re_flags
   mac_re_gen           mac_re_meta          mac_re_snap          mac_re_tag
-  mac_re_valid         mac_wgen_dl_bundle   mac_wgen_dl_gen      mac_wgen_dl_set
-  mac_wgen_dl_valid    mac_wgen_ld_bundle   mac_wgen_ld_gen      mac_wgen_ld_set
+  mac_re_valid         mac_wgen_ld_bundle   mac_wgen_ld_gen      mac_wgen_ld_set
   mac_wgen_ld_valid    mac_wgen_row_ready
   post_c0_det_ready    post_c1_det_ready    post_up_data         post_up_last
   post_up_valid

@@ -128,8 +128,7 @@ proc worst_hold {args} {
 
 set slack_hold     [worst_hold]
 set slack_hold_reg [worst_hold -from $registers_clk -to $registers_data]
-set hold_failing   [llength [find_timing_paths -path_delay min -corner BC \
-  -group_path_count 100000 -endpoint_path_count 1 -slack_max 0.0]]
+set hold_failing   [sta::endpoint_violation_count min]
 
 report_checks -path_delay min -corner BC -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 0 > $report_dir/timing_hold.txt

@@ -239,7 +239,9 @@ and with wgen as gates it passed. Larger sets of gate-level units went past
 
 `make gate-x` starts the same netlist from X in Icarus with the PDK's cell
 models, every flop and RAM bit X, applies both resets and checks every
-control output for 2,000 cycles. It failed on `ul_out_tlast` and
+control output for 2,000 cycles. It first failed on `ul_out_tlast` and
 `dl_out_tlast`, which came from FIFO RAM data with no reset while TVALID was
-low. Both are now held low with TVALID, and `make gate-x` has not been run
-again.
+low. Both are now held low with TVALID, and `make gate-x GATE_UNITS="seq ing
+wgen"` then passed, all 12 control outputs known for 2,000 cycles after both
+resets. Icarus cannot read the RTL, so the units that are not gates are
+elaborated by Yosys first, which makes the check weaker for them.
