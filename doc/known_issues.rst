@@ -107,12 +107,14 @@ coverage floors                           the cover points wst ``c_all_wait``, d
                                           of every unit are at 90 % or more in
                                           the merged runs of section 7.2 of the
                                           verification document
-CI time                                   above the ten-minute aim; ``make ci``
-                                          took 2,666 s on this 8-core machine
-                                          (296 CPU minutes) for ten top-level
-                                          builds (eight for the tests, two for
-                                          coverage), 160 test runs, 30 mutants,
-                                          30 coverage runs and two proofs
+CI time                                   above the half-hour aim; ``.ci/run``
+                                          took 6,804 s and 399 CPU minutes on
+                                          this 8-core machine while layouts and
+                                          syntheses ran beside it (README), of
+                                          which the eight top-level builds took
+                                          about 140 CPU minutes; on a 2-core
+                                          machine it would pass the 120-minute
+                                          limit of CI
 ========================================  ==========================================
 
 4. Weaknesses
