@@ -112,7 +112,7 @@ CI time                                   above the half-hour aim; ``.ci/run``
                                           this 8-core machine while layouts and
                                           syntheses ran beside it (README), of
                                           which the eight top-level builds took
-                                          about 140 CPU minutes; on a 2-core
+                                          about 123 CPU minutes; on a 2-core
                                           machine it would pass the 120-minute
                                           limit of CI
 ========================================  ==========================================
