@@ -19,13 +19,13 @@ task automatic test_tree_quad_full();
   env.sc.p         = 2;
   env.sc.prb_first = 0;
   env.sc.prb_count = 273;
-  // CFG_BTO sits the store's decision window of NKR_WST_SLOTS + 4 cycles
-  // below 2 us, so a bundle stays valid only when it was ready within 2 us
-  env.sc.bto       = WEIGHT_DEADLINE - (NKR_PRBS / 2 + 8 + 4);
+  // The bound monitor times each bundle at its valid write and fails a run
+  // past 2 us, so CFG_BTO sits at the deadline and every bundle must be valid
+  env.sc.bto       = WEIGHT_DEADLINE;
   if ($value$plusargs("bto=%d", env.sc.bto)) env.note($sformatf("CFG_BTO %0d", env.sc.bto));
   tree_pilots(0, 273 * 12);
 
-  // A bundle not valid within 2 us times out and its REs fail the comparison
+  // A timed-out bundle leaves its REs as zeros, which fail the comparison
   for (int i = 0; i < 2; i++) begin
     env.sc.chan     = i;
     env.sc.zf       = i;

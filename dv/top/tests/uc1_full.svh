@@ -31,9 +31,9 @@ task automatic test_uc1_full();
   env.sc.p         = 2;
   env.sc.prb_first = 0;
   env.sc.prb_count = 273;
-  // CFG_BTO sits the store's decision window of NKR_WST_SLOTS + 4 cycles
-  // below 2 us, so a bundle stays valid only when it was ready within 2 us
-  env.sc.bto       = WEIGHT_DEADLINE - (NKR_PRBS / 2 + 8 + 4);
+  // The bound monitor times each bundle at its valid write and fails a run
+  // past 2 us, so CFG_BTO sits at the deadline and every bundle must be valid
+  env.sc.bto       = WEIGHT_DEADLINE;
   env.load_pilots(0, 273 * 12);
   env.watch_weights = 1'b1;
 
