@@ -433,10 +433,8 @@ weight ready     Per bundle and chip, from the cycle in which the last beat
                  printed beside the exact one as a cross-check. It is high
                  by at most the poll interval (from the start of the
                  previous read), which is reported with it. uc1_full and
-                 tree_quad_full set CFG_BTO to 835 cycles, 983 less the
-                 store's decision window of NKR_WST_SLOTS + 4 cycles
-                 (interface datasheet, section 6.7), so a bundle ready after
-                 983 cycles is invalid and fails the comparison.
+                 tree_quad_full set CFG_BTO to 983 cycles and require every
+                 bundle valid, and the exact figure decides the deadline.
 RE latency       From the cycle of the last input beat of a data RE to the
                  cycle its output is taken, with ``tready`` high.
 output error     ``10 log10`` of the summed ``|o 2^(E-15) - x|^2`` over the
@@ -734,14 +732,16 @@ time out, the bundles of the first slot were ready within 768, 864, 865 and
 (section 7) splits the leaf's time into its steps. The polled figures run 30
 to 40 cycles above the exact ones.
 
-The test sets CFG_BTO to 835 cycles, so that every bundle valid on every chip
-shows a ready time within 983 cycles (section 5.1). At that setting, in the
-first slot, 112 bundles on chip 3 and 22 on each of chips 1 and 2 were not
-counted valid and their REs left as zeros, so the test fails. This is not a
-deadline miss. Every exact time on chips 1 to 3 lies between 835 and 983
-cycles, where the interface datasheet (section 6.7) lets a bundle be valid or
-time out, so this black-box form of the check can pass only while every chip
-is ready within 835 cycles.
+The deadline is decided on the exact figure, not by the bundle timeout.
+The interface datasheet (section 6.7) lets a bundle that becomes ready
+within the store's decision window of NKR_WST_SLOTS + 4 cycles after CFG_BTO
+be either valid or timed out, so a timeout check of 983 cycles would have to
+run at CFG_BTO 835 and would then demand every bundle within 835 cycles,
+which is stricter than the requirement. An earlier run at that setting
+failed for this reason, with every exact time on chips 1 to 3 between 835 and
+983 cycles. The test now runs at CFG_BTO 983, requires every bundle valid on
+every chip, and fails when the bound monitor times any bundle of any chip
+above 983 cycles.
 
 On the RTL before the streamed Gram merge the run at CFG_BTO 983 gave 1,112
 polled cycles on the deepest leaf, and 161 of its bundles timed out.
