@@ -83,6 +83,7 @@ module nkr_wst_chk #(
   localparam int SLOTS = NKR_PRBS / 2 + 8;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam logic [1:0] LD_OK = 2'd0;
+  localparam logic [1:0] LD_INVALID = 2'd2;
   localparam logic [1:0] LD_MISMATCH = 2'd3;
   localparam int BF_INVALID = 0;
   localparam int BF_NO_SLOT = 6;
@@ -364,6 +365,43 @@ module nkr_wst_chk #(
     return !key_slot.exists(key) && slot_ever.exists(key);
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Unopened bundles
+  // --------------------------------------------------------------------------
+  // A bundle that its generation never allocated is INVALID for as long as
+  // the store holds the generation, superseded or not. A slot of the
+  // generation that is mapped in the lookup cycle and still in the answer
+  // cycle shows that the store held it.
+  logic [SLOTS-1:0] slot_mapped_q;
+  logic [     18:0] newest_gen;
+  int               unopened_superseded;
+
+  function automatic bit gen_held(logic [18:0] gen);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_mapped[s] && slot_mapped_q[s] && slot_known[s] && key_gen(slot_key[s]) == gen)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit lookup_unopened(key_t key);
+    return gen_seen.exists(key_gen(key)) && !slot_ever.exists(key) && gen_held(key_gen(key));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_mapped_q       <= '0;
+      newest_gen          <= '0;
+      unopened_superseded <= 0;
+    end else begin
+      slot_mapped_q <= slot_mapped;
+      if (wst_alloc_done) newest_gen <= key_gen(alloc_key_d2);
+      unopened_superseded <= unopened_superseded +
+          int'(wst_ld0_done && lookup_unopened(ld0_key_d2) && key_gen(ld0_key_d2) != newest_gen) +
+          int'(wst_ld1_done && lookup_unopened(ld1_key_d2) && key_gen(ld1_key_d2) != newest_gen);
+    end
+  end
+
 
   // ==========================================================================
   // Ownership
@@ -423,6 +461,16 @@ module nkr_wst_chk #(
   assert property (@(posedge clk) disable iff (checks_off) wst_ld1_done && lookup_overwritten(
       ld1_key_d2
   ) |-> wst_ld1_status == LD_MISMATCH);
+
+  a_ld0_unopened :
+  assert property (@(posedge clk) disable iff (checks_off) wst_ld0_done && lookup_unopened(
+      ld0_key_d2
+  ) |-> wst_ld0_status != LD_MISMATCH);
+
+  a_ld1_unopened :
+  assert property (@(posedge clk) disable iff (checks_off) wst_ld1_done && lookup_unopened(
+      ld1_key_d2
+  ) |-> wst_ld1_status != LD_MISMATCH);
 
   a_ld0_slot_holds :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -605,6 +653,14 @@ module nkr_wst_chk #(
   c_ld_mismatch :
   cover property (@(posedge clk) disable iff (checks_off)
       wst_ld0_done && wst_ld0_status == LD_MISMATCH);
+
+  c_ld_unopened_superseded :
+  cover property (@(posedge clk) disable iff (checks_off)
+      wst_ld0_done && wst_ld0_status == LD_INVALID && lookup_unopened(
+      ld0_key_d2
+  ) && key_gen(
+      ld0_key_d2
+  ) != newest_gen);
 
   c_all_wait :
   cover property (@(posedge clk) disable iff (checks_off)

@@ -12,7 +12,6 @@ module nkr_wst_load #(
     input req_s1,
     input retire_s1,
     input ctx_found_s1,
-    input ctx_superseded_s1,
     input seen_alloc_s1,
     input seen_failed_s1,
     input cam_hit_s1,
@@ -58,6 +57,8 @@ module nkr_wst_load #(
   // A load comes from a symbol after the pilot symbol of its generation, and
   // che allocates only during the pilot symbol, so a bundle that the
   // generation never allocated never will be and is answered INVALID at once.
+  // This holds after the generation is superseded as well. MISMATCH is left
+  // for a generation the store no longer holds and for a freed slot.
   wire wst_slot_valid = |(cam_match_s1 & slot_valid);
   wire wst_slot_invalid = |(cam_match_s1 & slot_invalid);
   reg [NKR_LD_W-1:0] wst_status;
@@ -75,7 +76,7 @@ module nkr_wst_load #(
       end
     end else if (seen_failed_s1) begin
       wst_status = NKR_LD_INVALID;
-    end else if (seen_alloc_s1 || ctx_superseded_s1) begin
+    end else if (seen_alloc_s1) begin
       wst_status = NKR_LD_MISMATCH;
     end else begin
       wst_status = NKR_LD_INVALID;

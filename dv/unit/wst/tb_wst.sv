@@ -611,10 +611,11 @@ module tb_wst #(
         end
       end else if (inr && m_ctx[c].failed[m_in.ld_bundle[p]]) begin
         status = int'(NKR_LD_INVALID);
-      end else if ((inr && m_ctx[c].alloc[m_in.ld_bundle[p]]) || m_ctx[c].superseded) begin
+      end else if (inr && m_ctx[c].alloc[m_in.ld_bundle[p]]) begin
         status = int'(NKR_LD_MISMATCH);
       end else begin
-        // Never allocated by a generation whose pilot symbol has ended
+        // Never allocated by a generation whose pilot symbol has ended,
+        // superseded or not
         status = int'(NKR_LD_INVALID);
       end
       e_ld_done[p]   = m_in.ld_v[p];
@@ -1627,6 +1628,13 @@ module tb_wst #(
     repeat (4) tick();
     ld_request(1, gen_next - 1, 3, status, slot);
     if (status != int'(NKR_LD_MISMATCH)) error("supersede: unpinned bundle not freed");
+
+    // Bundle 8 was never opened by the held generation, so it is INVALID on
+    // both ports, as it was before the generation was superseded
+    ld_request(0, gen_next - 1, 8, status, slot);
+    if (status != int'(NKR_LD_INVALID)) error("supersede: unopened bundle not INVALID on ld0");
+    ld_request(1, gen_next - 1, 8, status, slot);
+    if (status != int'(NKR_LD_INVALID)) error("supersede: unopened bundle not INVALID on ld1");
     ld_request(1, gen_next - 1, 1, status, slot);
     if (status != int'(NKR_LD_OK)) error("supersede: read bundle lost");
     ld_read_all(1, slot, 0);
@@ -1646,6 +1654,8 @@ module tb_wst #(
     repeat (4) tick();
     ld_request(1, gen_next - 1, 5, status, slot);
     if (status != int'(NKR_LD_MISMATCH)) error("supersede: released bundle not freed");
+    ld_request(0, gen_next - 1, 8, status, slot);
+    if (status != int'(NKR_LD_MISMATCH)) error("supersede: released generation not MISMATCH");
     fork
       gram_agent();
       wgen_agent();
