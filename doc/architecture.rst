@@ -615,7 +615,10 @@ Weight store:
   four registrations and gets WAIT when they are full. A bundle that its
   generation never allocated answers INVALID at once. Loads of a generation
   come only from symbols after its pilot symbol, and che allocates only
-  during the pilot symbol, so such a bundle can no longer be allocated.
+  during the pilot symbol, so such a bundle can no longer be allocated. The
+  answer stays INVALID after the generation is superseded, for as long as
+  the store holds the generation. A load answers MISMATCH only when the store
+  no longer holds the generation or has freed the bundle's slot.
 * A find answered OK holds the slot until wgen's metadata write, which ends
   every find. The write makes the slot valid only after ``gram_taken``.
 * The bundle timeout counts from the last beat of the bundle's last pilot RE

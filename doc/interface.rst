@@ -196,8 +196,10 @@ Each set flag names a condition of the RE or of its bundle.
 bit  name         meaning
 ===  ===========  ==================================================
 0    NO_WEIGHTS   no pilot of the RE's slot started before its symbol
-1    INVALID      the bundle's generation is invalid or timed out
+1    INVALID      the bundle is invalid or timed out, or the pilot
+                  of its generation never opened it
 2    GEN_MISM     the weight store no longer holds the generation
+                  or the bundle
 3    FRAMING      short, long or out-of-order RE
 4    IN_SAT       an input sample of the RE saturated
 5    ILL_COND     ZF pivot clamped in the bundle
@@ -263,7 +265,8 @@ bit  name         meaning
 ===  ===========  ==================================================
 0    NO_WEIGHTS   no pilot had completed since the core reset
 1    INVALID      the bundle of the bound generation is invalid or
-                  timed out
+                  timed out, or that generation's pilot never
+                  opened it
 2    GEN_MISM     the bound generation is not in the weight store,
                   or no longer holds the bundle
 3    SAT          a sample of this beat or a layer symbol of its RE

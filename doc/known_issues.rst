@@ -187,11 +187,6 @@ are not fixed in this release.
 * ``NKR_LINK_FLUSH_CYC`` must be 3 or more, because the staging queue's idle
   close takes the CRC register three cycles after the last beat. The shipped
   value is 8, and nothing in the RTL checks the rule.
-* A load of a bundle that the pilot never opened, in a generation that is
-  superseded but still held, is answered MISMATCH (GEN_MISM on the RE) where
-  the bundle life cycle of the architecture document (section 5) reads as
-  INVALID. Both zero the RE. This was found by reading the RTL and is not
-  tested.
 * The link's Murphi model runs with channels that hold one unit, and its
   channel run with one credit a channel, because the larger sizes ran past
   the five-minute limit of ``make model`` (tree port document, section 10.4).

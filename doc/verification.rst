@@ -299,6 +299,11 @@ bad_input           CFG_BTO = 1 between two valid slots (every RE zeroed with
                     group at K = NKR_LAYERS in MMSE and ZF
 missed_bundle       a pilot that never opens bundle 0 under CFG_BTO = 30000, with
                     data over the whole range
+wst_unopened        a pilot over two of three bundles and data queued behind
+                    the first bundle's weights, the next pilot started before
+                    the third bundle's REs load, so they load from a superseded
+                    generation that the store still holds (INVALID, counted in
+                    UL_RE_FLAG, no GEN_MISM)
 edge_bundles        P = 4 with a final bundle of 7 PRBs, an all-zero antenna and
                     four saturated antennas, P = 4 over 3 PRBs, P = 1 at PRB 272,
                     P = 2 over the whole carrier

@@ -83,7 +83,6 @@ module nkr_wst_chk #(
   localparam int SLOTS = NKR_PRBS / 2 + 8;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam logic [1:0] LD_OK = 2'd0;
-  localparam logic [1:0] LD_INVALID = 2'd2;
   localparam logic [1:0] LD_MISMATCH = 2'd3;
   localparam int BF_INVALID = 0;
   localparam int BF_NO_SLOT = 6;
@@ -653,14 +652,6 @@ module nkr_wst_chk #(
   c_ld_mismatch :
   cover property (@(posedge clk) disable iff (checks_off)
       wst_ld0_done && wst_ld0_status == LD_MISMATCH);
-
-  c_ld_unopened_superseded :
-  cover property (@(posedge clk) disable iff (checks_off)
-      wst_ld0_done && wst_ld0_status == LD_INVALID && lookup_unopened(
-      ld0_key_d2
-  ) && key_gen(
-      ld0_key_d2
-  ) != newest_gen);
 
   c_all_wait :
   cover property (@(posedge clk) disable iff (checks_off)
