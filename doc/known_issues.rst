@@ -184,9 +184,6 @@ are not fixed in this release.
   frames of one session with line faults and clears, but no completed replay
   and no second session. Its tracked-beat properties are not in a bound
   checker, because they need both ends of a link.
-* ``NKR_LINK_FLUSH_CYC`` must be 3 or more, because the staging queue's idle
-  close takes the CRC register three cycles after the last beat. The shipped
-  value is 8, and nothing in the RTL checks the rule.
 * The link's Murphi model runs with channels that hold one unit, and its
   channel run with one credit a channel, because the larger sizes ran past
   the five-minute limit of ``make model`` (tree port document, section 10.4).

@@ -708,7 +708,11 @@ A channel closes its open frame when it holds 15 beats or when no beat has
 arrived for ``NKR_LINK_FLUSH_CYC`` (8) cycles. A client that sends packets of
 16 beats at 16 beats in 20 cycles (detector frames of five REs) therefore
 gets frames of 15 payload beats, and a packet tail waits at most 8 cycles
-after the stream goes idle. The Gram and inverse channel (VC0) also closes
+after the stream goes idle. ``NKR_LINK_FLUSH_CYC`` must lie between 3 and
+16, and the staging queue does not elaborate with another value. The idle
+close takes the payload CRC from its register, which holds the CRC of the
+last beat only three cycles after that beat is taken (section 12.4), and the
+idle count is four bits wide. The Gram and inverse channel (VC0) also closes
 the frame at the last beat of every packet, because the tails of those
 packets are on the weight deadline and the channel carries only about one
 packet a bundle period.
@@ -935,9 +939,8 @@ frames of one session with line faults and a clear of either port, but not
 a completed replay or a second session. That every beat is delivered is left to the
 unit testbench and to the model of section 10.
 
-The idle close of a staging queue takes the payload CRC from its register,
-which holds the CRC of the last beat only three cycles after that beat is
-taken. ``NKR_LINK_FLUSH_CYC`` must therefore be 3 or more. With 2 the
-proof found a frame whose only payload beat was flipped on the line
-accepted as good, because its header carried the CRC of the frame without
-that beat.
+The proof runs with ``NKR_LINK_FLUSH_CYC`` at 3, the least value that
+section 12.2 allows. With 2, a value that the staging queue refuses at
+elaboration, the proof found a frame whose only payload beat was flipped on
+the line accepted as good, because its header carried the CRC of the frame
+without that beat.

@@ -38,6 +38,16 @@ module nkr_link_txq #(
   localparam [3:0] FLUSH_IDLE = FLUSH_IDLE_INT[3:0];
   localparam [DESC_AW:0] DESC_FULL = NKR_LINK_STAGE_FRAMES[DESC_AW:0];
 
+  // Parameter check
+  // The idle close takes the frame CRC from its register, which holds the
+  // last beat's CRC only three cycles after that beat, and the idle count is
+  // four bits wide.
+  generate
+    if (NKR_LINK_FLUSH_CYC < 3 || NKR_LINK_FLUSH_CYC > 16) begin : g_bad_flush
+      nkr_link_txq_flush_cyc_not_3_to_16 u_bad_flush ();
+    end
+  endgenerate
+
   // ==========================================================================
   // Admission
   // ==========================================================================
