@@ -370,9 +370,12 @@ module nkr_wst_chk #(
   // A bundle that its generation never allocated is INVALID for as long as
   // the store holds the generation, superseded or not. A slot of the
   // generation that is mapped in the lookup cycle and still in the answer
-  // cycle shows that the store held it.
+  // cycle shows that the store held it. A generation held by pins alone is
+  // not seen, so the check is left out there.
   logic [SLOTS-1:0] slot_mapped_q;
   logic [     18:0] newest_gen;
+
+  // Such loads of a generation older than the newest, for the top-level test
   int               unopened_superseded;
 
   function automatic bit gen_held(logic [18:0] gen);
@@ -400,7 +403,6 @@ module nkr_wst_chk #(
           int'(wst_ld1_done && lookup_unopened(ld1_key_d2) && key_gen(ld1_key_d2) != newest_gen);
     end
   end
-
 
   // ==========================================================================
   // Ownership
