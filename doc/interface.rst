@@ -652,6 +652,86 @@ cost up to T cycles of input. Bundles of two or more PRBs do not queue, and
 where every bundle has two or more PRBs software can lower CFG_BTO to shorten
 that loss.
 
+6.8 Data symbol after the pilot
+-------------------------------
+
+A data symbol that follows its pilot symbol at once is detected with every
+bundle valid and no RE waiting when the last bundle of the pilot is valid
+within CFG_BTO and before the data symbol starts. The configurations for which
+this holds are given below. A data symbol that comes later has more time.
+
+The limit follows from the array time of the bundles. The pilot REs of a
+bundle of P PRBs take ``12 * P * c`` cycles at the legal rate, with
+``c = max(4, NKR_BEATS)``, which is 48 P cycles up to 64 antennas and 96 P at
+128. Weight generation costs ``16 + NKR_ANTENNAS`` array cycles a bundle
+(architecture document, section 4.9) and inv accepts a bundle every 80
+cycles (section 7 there), so the chip makes at best one bundle valid every
+``max(80, 16 + NKR_ANTENNAS)`` cycles. While pilot REs still arrive, che's
+writes take the weight store's port first, and the interval W between
+bundles becoming valid was measured at 89 cycles at 64 antennas and 171 at
+128 (81 and 145 once the pilot has ended). The rule uses W = 90 and 172.
+Where W is longer than the pilot REs of a bundle, which holds for one-PRB
+bundles in every build, the bundles queue and bundle i of the pilot (from 0)
+is ready
+
+``t_i = t_0 + i * (W - 12 * P * c)``
+
+cycles after its own last pilot RE. t_0 is the ready time of a bundle that
+does not queue, measured at 572 cycles at 64 antennas and 758 at 128 on one
+chip, and taken as 600 and 800. During a data burst at 64 and 128 antennas
+detection uses every array cycle (architecture document, section 6), so a
+bundle that is not valid when the data symbol starts gets no array time until
+the burst ends. With N active PRBs in n bundles the rule is
+
+* ``t_(n-1) <= CFG_BTO``, and
+* ``12 * N * c + t_(n-1) <= 17,536``, the symbol period,
+
+besides ``n <= NKR_BUNDLES`` and a pilot burst of at most 13,104 cycles.
+W and t_0 were measured with ``NKR_RUN_ARGS="+prbs=136 +bto=17000 +verbose"
+make test-bundles_1prb_inside`` (seed 1) and were not measured at 16 and 32
+antennas, where inv's acceptance bounds W and the 64-antenna figures are
+used.
+
+The limits for 16-layer builds on one chip are listed below. In a tree, t_0
+grows by the hops of the weight budget (architecture document, section 7).
+
+=====  ==========  ==========  =====  ======================  ============
+P      antennas    pilot REs   W      last bundle ready       most active
+                   a bundle           t_(n-1)                 PRBs N
+=====  ==========  ==========  =====  ======================  ============
+1      16, 32, 64  48          90     600 + 42 (n - 1)        NKR_BUNDLES
+1      128         96          172    800 + 76 (n - 1)        97
+2      16, 32, 64  96          90     600                     NKR_PRBS
+2      128         192         172    800                     136
+4      16, 32, 64  192         90     600                     NKR_PRBS
+4      128         384         172    800                     136
+=====  ==========  ==========  =====  ======================  ============
+
+Every count of the last column fits the reset value of CFG_BTO. At 128
+antennas the 136 PRBs are the most that a 13,104-cycle burst carries. With
+CFG_BTO at the 2 us deadline of 983 cycles the first condition allows 10
+one-PRB bundles at 64 antennas and 3 at 128. ``make
+test-bundles_1prb_inside`` runs the largest one-PRB count that the rule
+allows, 10 PRBs at CFG_BTO 983 on a64_l16_c1 and 97 PRBs at CFG_BTO 16,384 on
+a128_l16_c1.
+
+Outside the rule the last bundles of the pilot are not valid when their data
+REs arrive. When ``CFG_BTO + NKR_WST_SLOTS + 4 <= 17,536 - 12 * P * c`` they
+have timed out by then (section 6.7). Their data REs are output at once as
+zeros with INVALID and counted in UL_RE_FLAG, the bundles are counted in
+BUNDLE_BAD, and BUNDLE_TO is set in ERR and raises ``irq`` when enabled.
+Every other RE is detected exactly, no RE waits or is lost, and the weights
+that wgen finishes for a timed-out bundle are never used. At 128 antennas,
+136 one-PRB bundles under CFG_BTO 16,384 leave bundles 103 to 135 invalid,
+and at 64 antennas under CFG_BTO 983 bundles 12 to 135 (``make
+test-bundles_1prb_outside``). Under a longer CFG_BTO the data REs of a late
+bundle wait at the head of the input FIFO until the bundle is valid or times
+out, and the REs that find the FIFO full are dropped with FIFO_OVF. Under the
+reset value, 136 one-PRB bundles at 128 antennas lost 244 of the data
+symbol's 1,632 REs in this way (``NKR_RUN_ARGS=+data_sym=1 make
+test-bundles_1prb_full``, a128_l16_c1, seed 1). The block does not hang in
+either case, and the next pilot symbol starts a generation of its own.
+
 7. Reset
 ========
 

@@ -120,9 +120,59 @@ module nkr_inv_chk #(
   a_stage_queue :
   assert property (stage_queue_max <= 4'd8);
 
+  // --------------------------------------------------------------------------
+  // Longest legal stall
+  // --------------------------------------------------------------------------
+  // Detection fills the array for a whole data burst at 64 and 128 antennas,
+  // and wgen takes no inverse beat meanwhile when one-PRB bundles are still
+  // queued (interface datasheet, section 6.8). wgen then finishes what it
+  // holds, taken as two bundles of the largest build (172 cycles a bundle at
+  // 128 antennas, make test-bundles_1prb_inside). A child port holds the
+  // stream through a down-line outage until its partner reports the link
+  // down, then for the replay timer, a round trip (tree port document,
+  // section 12.5) and a replayed window. The holds can follow each other.
+  `include "nkr_link_defs.vh"
+
+  localparam int BURST_CYC = 13104;
+  localparam int WGEN_HELD = 2;
+  localparam int WGEN_BUNDLE_CYC = 172;
+  localparam int ROUND_TRIP_CYC = 162;
+  localparam int WINDOW_CYC = NKR_LINK_WINDOW_MAX * NKR_LINK_FRAME_MAX;
+  localparam int WGEN_HOLD_CYC = BURST_CYC + WGEN_HELD * WGEN_BUNDLE_CYC + BODY_BEATS + 1;
+  localparam int LINK_HOLD_CYC = NKR_LINK_DOWN_CYC + NKR_LINK_REPLAY_CYC + ROUND_TRIP_CYC +
+      WINDOW_CYC;
+  localparam int STALL_CYC = WGEN_HOLD_CYC + LINK_HOLD_CYC;
+
+  // Stall length
+  int stall_run;
+  /* verilator lint_off PROCASSINIT */
+  int stall_max = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_run <= 0;
+    end else if (en) begin
+      stall_run <= 0;
+    end else if (stall_run < STALL_CYC + 1) begin
+      stall_run <= stall_run + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!checks_off && stall_run > stall_max) stall_max <= stall_run;
+  end
+
   // The stalled pipeline restarts
   a_stall_ends :
-  assert property (!en |-> ##[1:4000] en);
+  assert property (stall_run <= STALL_CYC);
+
+  final begin
+    if ($test$plusargs("inv_stall_figure")) begin
+      $display("FIGURES %m: longest inverse pipeline stall %0d cycles, bound %0d", stall_max,
+               STALL_CYC);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Cover points

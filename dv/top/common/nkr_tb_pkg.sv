@@ -533,6 +533,8 @@ package nkr_tb_pkg;
     bit [15:0] flags_seen = '0;  // OR of output flags since the last clear
     real noise_sum = 0.0;  // reported noise of detected REs since the last clear
     longint noise_count = 0;
+    bit accept_invalid = 0;  // take a zero RE with INVALID in place of the model's RE
+    bit [30:0] invalid_tags[$];  // tags of the REs taken that way
 
     function new(int model_handle, string test_name);
       model = model_handle;
@@ -596,6 +598,18 @@ package nkr_tb_pkg;
       return 1;
     endfunction
 
+    // The RE the model expects, zeroed with INVALID as a bundle that timed
+    // out gives it
+    function bit invalid_form(bit [511:0] d, bit [323:0] u, bit last, bit [323:0] eu, int elast);
+      bit [15:0] bundle_flags = 16'h0360;  // ILL_COND, NEAR_SING, EST_SAT, WEIGHT_SAT
+      bit [15:0] out_sat = 16'h0400;
+      bit [15:0] expected = (eu[51:36] & ~bundle_flags & ~out_sat) | 16'(1 << FL_INVALID);
+      if (d !== '0 || last !== 1'(elast)) return 0;
+      if (u[35:0] !== {5'd0, eu[30:0]}) return 0;
+      if ((u[51:36] & ~bundle_flags) !== expected) return 0;
+      return u[323:52] === '0;
+    endfunction
+
     function void output_re(bit [511:0] d, bit [323:0] u, bit last, longint cycle);
       bit [511:0] ed;
       bit [323:0] eu;
@@ -629,6 +643,12 @@ package nkr_tb_pkg;
       flags_seen |= u[51:36];
       matched = same(d, u, last, ed, eu, elast, mask);
       checked++;
+      if (!matched && accept_invalid && zeroed == 0 && invalid_form(d, u, last, eu, elast)) begin
+        invalid_tags.push_back(u[30:0]);
+        if (cycle - entered > latency_max) latency_max = cycle - entered;
+        latency_sum += cycle - entered;
+        return;
+      end
       if (!matched) begin
         string why = nkr_dpi_model_diagnose(model, d, u);
         report($sformatf(

@@ -15,7 +15,9 @@
 // exactly. The data symbol is sent at the first symbol boundary after the
 // last bundle is counted, so that the array serves the backlog alone.
 // +data_sym=1 sends it in the symbol after the pilot instead, and
-// +bto=<cycles> writes another CFG_BTO.
+// +bto=<cycles> writes another CFG_BTO. At 128 antennas that data symbol is
+// outside the rule of the interface datasheet (section 6.8), so under the
+// reset CFG_BTO the REs of the late bundles wait and overflow the input FIFO.
 task automatic bundles_full_poll_stop();
   tree_poll_on = 1'b0;
   while (tree_pollers > 0) @(posedge u_harness.clk);
