@@ -687,10 +687,12 @@ the burst ends. With N active PRBs in n bundles the rule is
 * ``12 * N * c + t_(n-1) <= 17,536``, the symbol period,
 
 besides ``n <= NKR_BUNDLES`` and a pilot burst of at most 13,104 cycles.
-W and t_0 were measured with ``NKR_RUN_ARGS="+prbs=136 +bto=17000 +verbose"
-make test-bundles_1prb_inside`` (seed 1) and were not measured at 16 and 32
-antennas, where inv's acceptance bounds W and the 64-antenna figures are
-used.
+W and t_0 were read from the exact weight-ready times of 136 one-PRB bundles
+in ``make test-bundles_1prb_inside`` (seed 1) with ``NKR_RUN_ARGS`` set to
+``+prbs=136 +bto=17000 +verbose`` on a64_l16_c1 and ``+prbs=136 +bto=16384
++verbose`` on a128_l16_c1, where the run fails because 136 bundles lie
+outside the rule. They were not measured at 16 and 32 antennas, where inv's
+acceptance bounds W and the 64-antenna figures are used.
 
 The limits for 16-layer builds on one chip are listed below. In a tree, t_0
 grows by the hops of the weight budget (architecture document, section 7).
