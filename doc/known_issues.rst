@@ -132,22 +132,32 @@ are not fixed in this release.
   a Gram packet is one link frame, and it checks the outcome at the ports
   without seeing the cut itself. A line cut of 300 cycles delays those
   weights to about 1,200 cycles through the 512-cycle replay timer.
-* At 128 antennas, 136 one-PRB bundles with a data symbol right after the
-  pilot hold inv's output longer than the 4,000 cycles that the inv checker
-  allows (``a_stall_ends``), because wgen takes twice as long a bundle, and
-  bundles 101 to 135 are not valid before the next symbol. This was seen in a
-  run of ``bundles_1prb`` on a128_l16_c1 (seed 1) and of
-  ``bundles_1prb_full +data_sym=1``. Neither run is in CI or the accept
-  suite, and the 2 us figure is stated for bundles of two or more PRBs.
+* One-PRB bundles queue for the array, because weight generation needs more
+  array time a bundle than the bundle's pilot REs take. With a data symbol
+  right after the pilot, only the PRB counts of the interface datasheet
+  (section 6.8) have every bundle valid, for example at most 97 one-PRB
+  bundles at 128 antennas, and with CFG_BTO at 983 cycles only 10 at 64
+  antennas. Outside that rule late bundles time out and their REs leave as
+  zeros with INVALID, or, under a CFG_BTO longer than the symbol, wait and can
+  be dropped with FIFO_OVF.
 * A bundle that truly stalls holds the head of the input FIFO until the bundle
   timeout of 32,768 cycles at reset, so up to that much input can be dropped
   with FIFO_OVF. Software can lower CFG_BTO when every bundle has two or more
   PRBs (interface datasheet, section 6.7).
-* The inv checker requires the inverse pipeline to restart within 4,000
-  cycles (``a_stall_ends``), a bound not derived from the link timers. A cut
-  of the down line of more than about 3,100 cycles holds the fork legally for
-  longer (cut, replay timer, round trip and window replay), so such a test
-  would fail the checker without a design fault.
+* The inv checker's bound on a held inverse output (``a_stall_ends``, 18,545
+  cycles at 16 layers) is derived from a full data burst, two queued bundles,
+  one inverse packet and one outage of a link's down line with its replay. A
+  one-way outage longer than NKR_LINK_DOWN_CYC would exceed it without a
+  design fault, and the allowance of two queued bundles in wgen is an
+  estimate (the longest run measured 93 cycles past the burst).
+* When a pilot follows the previous one within the weight latency, the store
+  can free a slot of the superseded generation between gram's take and wgen's
+  lookup, because nothing holds it then. The bundle's weights are then
+  dropped, BUNDLE_OK does not count it, and data REs queued behind it leave
+  as zeros with GEN_MISM, where the reference model detects them. This was
+  seen only with compressed symbol timing on one chip while building the
+  test wst_unopened, and is not in any test. On a tree a stall longer than a
+  symbol period could reach it.
 * The outputs ``cmac_*_next`` of nkr_gram_cmac and ``out_valid`` of
   nkr_inv_stage are driven through logic after their last register, but
   ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
