@@ -18,17 +18,22 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-make synth on the full design               seq, ing and dl have full-size rows on
-                                            this release's RTL, post a setup figure
-                                            and wgen a cell count; che, wst, link,
-                                            inv, gram and mac were not synthesized
-                                            on this release (README, Synthesis)
-make pnr                                    no layout finished on this release; seq
-                                            at full size and wst at 16_4_2 stopped
-                                            in detailed routing and global
-                                            placement, and wgen, ing, post, link's
-                                            tree port and inv's elimination step
-                                            exceed the layout size (README, Layout)
+make synth on the full design               seq, ing, dl, wst and link have
+                                            full-size rows on this release's RTL,
+                                            post a setup figure and wgen a cell
+                                            count; che, inv, gram and mac were not
+                                            synthesized on this release (README,
+                                            Synthesis)
+make pnr                                    one layout finished on this release, a
+                                            complex MAC of mac (mac_cmac) at full
+                                            size with no negative slack and no
+                                            route DRC; seq at full size and wst at
+                                            16_4_2 stopped in detailed routing and
+                                            global placement, wgen, ing, post,
+                                            link's tree port and inv's elimination
+                                            step exceed the layout size, and the che
+                                            lanes and the rest of mac were not laid
+                                            out (README, Layout)
 gate-level simulation of the whole netlist  ``make gate-sim`` passes with two or
                                             three units as gates at a time (seq,
                                             wst, wgen), because nkr_top synthesized
@@ -86,17 +91,25 @@ first link frame                          only the tag beat of an inverse packet
                                           tag that ends with last as an invalid
                                           tag and not as a cut frame, so the
                                           cover point c_frame_cut is not reached
-timing of che, wst, link, inv, gram, mac  ``make synth-<unit>`` was not run on
-and wgen at full size                     this release's RTL, or ended before its
+timing of che, inv, gram, mac and wgen    ``make synth-<unit>`` was not run on
+at full size                              this release's RTL, or ended before its
                                           timing report; the earlier che figure
                                           (-284 ps) came from mapping every copy
                                           of its lanes flat, which the merged
                                           lane modules of this release replace
-hold at the fast corner before repair     seq -6 ps at the ``irq`` output against
-                                          its -50 ps minimum budget, ing and dl
-                                          -2 ps at RAM and register-file write
-                                          data (``make synth``), all before
-                                          clock tree synthesis and hold repair
+grant loop segments in wgen and gram      the launch and capture segments are not
+                                          measured, because wgen and gram did not
+                                          finish their timing; the grant segment
+                                          of wst uses at most 282 ps of its
+                                          500 ps (``make synth-wst``)
+hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
+                                          link -6 ps at its ``tx_ctrl`` and
+                                          ``tx_valid`` outputs against the -50 ps
+                                          minimum budget of chip ports, and
+                                          link, ing and dl -2 ps at RAM and
+                                          register-file write data
+                                          (``make synth``), all before clock
+                                          tree synthesis and hold repair
 coverage floors                           the cover points wst ``c_all_wait``, dl
                                           ``c_short_frame``, inv ``c_out_held``
                                           and wgen ``c_frame_cut`` are not

@@ -185,16 +185,35 @@ RTL column gives the commit whose RTL of that unit was run.
 | dl | 417,126 | 56,164 | +307 | -2 at a RAM's write data | 95 min | 2.3 GB | 21df859 |
 | post | 262,425 | 56,453 | +312 | not reported, the run ended before its hold report | | | 21df859 |
 | wgen | 135,438 | 38,735 | not reported, the run ended in its timing step | | | | 21df859 |
-| che, wst, link, inv, gram, mac | not run on this release | | | | | | |
+| wst | 147,241 | 264,850 | +124 | +8 | 45 min | 1.2 GB | f75a86b |
+| link | 160,087 | 50,402 | +439 | -6 at the registered `tx_ctrl` and `tx_valid` outputs of its three ports (-2 at a register file's write data) | 14 min | 1.1 GB | f75a86b |
+| che, inv, gram, mac | not run on this release | | | | | | |
 
-The wall times are those of a machine loaded four to six times over its
-cores. The hold figures at BC are before clock tree synthesis and hold
-repair, and the layout repairs them (below). `syn/nkr.sdc` lists the unit
-ports driven through logic after their last register, refreshed from the
-full-size elaboration of this release. The weight-store grant loop segments
-(architecture document, section 8.1) are reported by `syn/timing.tcl` in
-`loop_segments.txt`, but none of the units that hold the loop (wgen, gram,
-wst) finished its timing on this release, so no segment figure is given.
+The wall times are those of a machine loaded two to six times over its
+cores. The area includes the RAM macros, of which wst holds 153 and link 96.
+The hold figures at BC are before clock tree synthesis and hold repair, and
+the layout repairs them (below). The link figure of -6 ps is that of a flop
+driving a chip port through one inverter, 44 ps against the 50 ps that the
+SDC requires at the fast corner, like the `irq` output of seq. `syn/nkr.sdc`
+lists the unit ports driven through logic after their last register,
+refreshed from the full-size elaboration of this release.
+
+The weight-store grant loop segments (architecture document, section 8.1)
+are reported by `syn/timing.tcl` in `loop_segments.txt`. The grant segment
+of wst, from each request input to the grant outputs, is given below from
+`make synth-wst` against its budget of 500 ps.
+
+| request | used, ps | slack, ps |
+| --- | --- | --- |
+| wgen_rd_req | 282 | +218 |
+| wgen_wr_req | 279 | +221 |
+| gram_rd_req | 277 | +223 |
+| ld0_rd_req | 248 | +252 |
+| ld1_rd_req | 279 | +221 |
+
+The launch and capture segments lie in the requesting units, wgen and gram,
+and neither finished its timing on this release, so those segments are not
+measured.
 
 ## Layout
 
@@ -213,8 +232,8 @@ module at full size. The cell counts below are those of the flow's synthesis
 | unit or module | cells at full size | cells at 16_4_2 | what is laid out |
 | --- | --- | --- | --- |
 | seq | 25,241 | 14,818 | full size; stopped in detailed routing (below) |
-| wst | 147,241 (previous release) | 33,610 | 16_4_2; stopped in global placement |
-| mac, one complex MAC (mac_cmac) | 9,593 | | full size; clock tree stage met setup by +523 ps and hold by +0.7 ps, detailed routing not finished when this release was made |
+| wst | 147,241 (`make synth-wst`, which keeps no module) | 33,610 | 16_4_2; stopped in global placement |
+| mac, one complex MAC (mac_cmac) | 9,593 | | full size, finished (below) |
 | wgen | 135,438 | 57,731 | not laid out, too large at the smallest build |
 | ing | 109,946 | 107,858 | not laid out, keeps 16 lanes and has no lane module |
 | post | 262,425 | 138,068 | not laid out, no replicated module |
@@ -223,12 +242,26 @@ module at full size. The cell counts below are those of the flow's synthesis
 | che lanes (che_resid_scale, che_dsp_lane, che_est_comp) | 8,437, 7,850, 5,158 | | not started |
 | dl, gram, che, mac whole | | not measured | |
 
-No layout reached the finish stage on this release, so there is no layout
-figure. The layout of seq at full size was stopped by the machine's memory
-limit in detailed routing once, and was ended at 40 % of its first routing
-iteration with 1,393 violations when the session's processes ended. The
-last finished layout is that of seq on an older RTL (24,333 cells, +118 ps
-setup, +2.9 ps hold, no route DRC, `make pnr`).
+One layout reached the finish stage on this release, that of one complex
+MAC of mac at full size, on the RTL of f75a86b. Its figures are given below,
+as `syn/pnr_row.py` wrote them. The slack is that of the routed and
+extracted design with propagated clocks. The module has no APB clock.
+
+| unit | build | cells | area, um^2 | utilization | setup slack WC / BC, ps | hold slack WC / BC, ps | route DRC | unrouted nets | wall time | peak memory | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| mac_cmac | 64_16_273 | 10,155 | 1,184 | 41 % | +509.5 / +1236.3 | +56.3 / +25.2 | 0 | 0 | 28 min | 3.2 GB | `make pnr PNR_UNIT=mac_cmac PNR_BUILD=64_16_273` |
+
+In the same run the clock tree stage met setup by +523 ps and hold by 0.7 ps,
+and the hold repair and routing that followed left 25.2 ps of hold slack at
+BC. This layout covers one of the 256 copies (16 layers by 16 lanes) in the
+array of mac. The rest of mac, with its CSA trees, rounding and weight
+registers, is not laid out.
+
+No other layout finished on this release. The layout of seq at full size was
+stopped by the machine's memory limit in detailed routing once, and was
+ended at 40 % of its first routing iteration with 1,393 violations when the
+session's processes ended. The last finished layout of seq is on an older
+RTL (24,333 cells, +118 ps setup, +2.9 ps hold, no route DRC, `make pnr`).
 
 ## Gate-level checks
 
