@@ -84,8 +84,9 @@ first link frame                          only the tag beat of an inverse packet
                                           generation the root does not hold) is
                                           not built; separately, wgen takes a
                                           tag that ends with last as an invalid
-                                          tag and not as a cut frame, so the
-                                          cover point c_frame_cut is not reached
+                                          tag and not as a cut frame, so this
+                                          run does not reach the cover point
+                                          c_frame_cut (cover_inv_cut does)
 timing of che, wst, link, inv, gram, mac  ``make synth-<unit>`` was not run on
 and wgen at full size                     this release's RTL, or ended before its
                                           timing report; the earlier che figure
@@ -97,9 +98,8 @@ hold at the fast corner before repair     seq -6 ps at the ``irq`` output agains
                                           -2 ps at RAM and register-file write
                                           data (``make synth``), all before
                                           clock tree synthesis and hold repair
-coverage floors                           the cover points wst ``c_all_wait``, dl
-                                          ``c_short_frame``, inv ``c_out_held``
-                                          and wgen ``c_frame_cut`` are not
+coverage floors                           the cover points wst ``c_all_wait``
+                                          and inv ``c_out_held`` are not
                                           reached in the coverage builds; each
                                           is listed with its reason in
                                           ``dv/tests/known_failures.txt`` and
@@ -157,9 +157,9 @@ are not fixed in this release.
 * Coverage shortfalls remain in the cover points of ing and mac (no
   coverage run fills mac's look-ahead buffer), wst (no NO_SLOT, MISMATCH or
   five-way wait), gram (no short or stale child Gram frame in a coverage
-  build), post (no alignment buffer overflow) and dl (no short layer frame
-  off the root), and in the lines and branches of common (macro-selection
-  functions that run at elaboration only).
+  build) and post (no alignment buffer overflow), and in the lines and
+  branches of common (macro-selection functions that run at elaboration
+  only).
 * The four-chip tree runs of ``tree_drop`` and ``tree_child_reset`` took
   close to or above the 900 s run limit on a machine loaded about 3.5 times
   over its cores; unloaded they take 90 to 315 s of CPU time.

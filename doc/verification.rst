@@ -403,6 +403,17 @@ cover_dn_stall      the down line to chip 1 cut during inverse traffic, then a
                     before the previous pass's field rows were in, after the
                     cut had stalled the inverse output, which deadlocked the
                     root's inverter and is now fixed
+cover_inv_cut       a root reset right after a link frame that carries body
+                    beats of the last bundle's inverse packet and does not end
+                    it, so that every child cuts that packet after a body beat
+                    and counts its bundle invalid, then a slot exact
+                    (a16_l8_c4)
+cover_dl_cut        one child's downlink output held until the layer stream
+                    stops inside a layer frame, then a root reset, so that the
+                    other child drops the layer frame that its flush ends
+                    short (FRAMING) and outputs exactly the REs whose frames
+                    came whole, every downlink beat against the model, then a
+                    slot exact (a16_l8_c4)
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)
@@ -1015,16 +1026,17 @@ missed by the coverage set, each for the reason given in
 * gram's short-frame cover: it needs a child Gram packet of two link frames,
   that is eight or more layers (``tree_cut_gram`` seed 2 reaches it on
   a16_l8_c4),
-* dl ``c_short_frame``: it needs a session flush while a child's dl has read
-  part of a layer frame, and ``cover_flush``, which resets the root while the
-  child's downlink output is held, finds no frame partly read at the flush,
-* inv ``c_out_held`` and wgen ``c_frame_cut``: they need an inverse packet of
-  two link frames (eight or more layers), held by the root's downward port or
-  cut by a session flush, which ``cover_dn_stall`` aims at on a16_l8_c4 (its
-  run stops at the inv assertion ``a_stall_ends``, so neither is measured). At
-  four layers wgen takes a frame's body without a stall and the downward
-  port stages a 7-beat inverse packet whole, so no way to reach either point
-  there was found.
+* inv ``c_out_held``: it needs an inverse packet of two link frames (eight
+  or more layers) held by the root's downward port, which ``cover_dn_stall``
+  aims at on a16_l8_c4 (its run stops at the inv assertion ``a_stall_ends``,
+  so the point is not measured). At four layers the downward port stages a
+  7-beat inverse packet whole, so no way to reach it there was found.
+
+``cover_inv_cut`` reaches wgen ``c_frame_cut`` on chips 1 to 3 and
+``cover_dl_cut`` reaches dl ``c_short_frame`` on chip 2, both on a16_l8_c4
+(``make test-cover_inv_cut test-cover_dl_cut`` on the coverage build, seed
+1, read with ``verilator_coverage``). Those two points are therefore no
+longer listed.
 
 Each unit and kind below its floor is listed in
 ``dv/tests/known_failures.txt`` as ``coverage:<unit>:<kind>`` and reported as
