@@ -98,10 +98,9 @@ hold at the fast corner before repair     seq -6 ps at the ``irq`` output agains
                                           -2 ps at RAM and register-file write
                                           data (``make synth``), all before
                                           clock tree synthesis and hold repair
-coverage floors                           the cover points wst ``c_all_wait``
-                                          and inv ``c_out_held`` are not
-                                          reached in the coverage builds; each
-                                          is listed with its reason in
+coverage floors                           the cover point inv ``c_out_held`` is
+                                          not reached in the coverage builds;
+                                          it is listed with its reason in
                                           ``dv/tests/known_failures.txt`` and
                                           reported as XFAIL; lines and branches
                                           of every unit are at 90 % or more in
@@ -155,9 +154,8 @@ are not fixed in this release.
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
 * Coverage shortfalls remain in the cover points of ing and mac (no
-  coverage run fills mac's look-ahead buffer), wst (no NO_SLOT, MISMATCH or
-  five-way wait), gram (no short or stale child Gram frame in a coverage
-  build) and post (no alignment buffer overflow), and in the lines and
+  coverage run fills mac's look-ahead buffer), gram (no short or stale child
+  Gram frame in a coverage build) and post (no alignment buffer overflow), and in the lines and
   branches of common (macro-selection functions that run at elaboration
   only).
 * The four-chip tree runs of ``tree_drop`` and ``tree_child_reset`` took

@@ -414,6 +414,13 @@ cover_dl_cut        one child's downlink output held until the layer stream
                     short (FRAMING) and outputs exactly the REs whose frames
                     came whole, every downlink beat against the model, then a
                     slot exact (a16_l8_c4)
+cover_all_wait      the child's Gram frames dropped on its upward line for
+                    about two symbol periods under CFG_CTO and CFG_BTO of
+                    65,535, with a held downlink symbol pinning the generation
+                    on both chips, so that the root's data REs of one RE a
+                    bundle wait and load their weights while the next pilot
+                    writes its estimates, every output against the model
+                    (a16_l4_c2)
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)
@@ -1021,8 +1028,6 @@ own run on a16_l4_c2, which is not in the table. The cover points below are
 missed by the coverage set, each for the reason given in
 ``dv/tests/known_failures.txt``:
 
-* wst ``c_all_wait``: no run keeps an uplink load reading valid weights while
-  the next pilot burst writes estimates,
 * gram's short-frame cover: it needs a child Gram packet of two link frames,
   that is eight or more layers (``tree_cut_gram`` seed 2 reaches it on
   a16_l8_c4),
@@ -1033,10 +1038,24 @@ missed by the coverage set, each for the reason given in
   7-beat inverse packet whole, so no way to reach it there was found.
 
 ``cover_inv_cut`` reaches wgen ``c_frame_cut`` on chips 1 to 3 and
-``cover_dl_cut`` reaches dl ``c_short_frame`` on chip 2, both on a16_l8_c4
-(``make test-cover_inv_cut test-cover_dl_cut`` on the coverage build, seed
-1, read with ``verilator_coverage``). Those two points are therefore no
-longer listed.
+``cover_dl_cut`` reaches dl ``c_short_frame`` on chip 2, both on a16_l8_c4,
+and ``cover_all_wait`` reaches wst ``c_all_wait`` on the root of a16_l4_c2
+(``make test-cover_inv_cut test-cover_dl_cut test-cover_all_wait`` on the
+coverage builds, seed 1, read with ``verilator_coverage``). Those three
+points are therefore no longer listed.
+
+An uplink load reads weights only while data REs reach mac, and che writes
+estimates only during a pilot burst and about 65 cycles after it. A data
+symbol that uses pilot A starts at least one symbol period after pilot A,
+and the next pilot B at least one period after that, so a data RE can load
+during pilot B only if its bundle's weights are ready more than
+2 x 17,536 - 13,104 = 21,968 cycles after the bundle's last pilot RE. On
+one chip a data RE waits only for a bundle still in weight generation, and
+the longest ready time of a legal one-chip configuration is 9,238 cycles
+(interface datasheet, section 6.7), so no legal input on a16_l4_c1 gives
+``c_all_wait``. ``cover_all_wait`` therefore holds the root's weights back
+through its child, and pins the generation with a downlink symbol so that
+pilot B does not free it.
 
 Each unit and kind below its floor is listed in
 ``dv/tests/known_failures.txt`` as ``coverage:<unit>:<kind>`` and reported as

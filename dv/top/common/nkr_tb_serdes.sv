@@ -19,9 +19,12 @@ module nkr_tb_serdes #(
   // While drop_detector is set, every frame of VC1 (detector or layer
   // frames) is removed from the line whole, header and payload. While
   // corrupt_detector is set, one header bit of every VC1 frame is flipped.
+  // While drop_gram is set, every frame of VC0 (Gram or inverse frames) is
+  // removed whole, and control units still pass.
   int unsigned error_every = 0;
   int unsigned beats_sent;
   bit          drop_detector = 1'b0;
+  bit          drop_gram = 1'b0;
   bit          corrupt_detector = 1'b0;
 
   // A cut removes every beat for cut_cycles cycles. Each new cut_request
@@ -76,12 +79,12 @@ module nkr_tb_serdes #(
     boundary = !tx_valid || tx_ctrl;
     cycle <= cycle + 1;
 
-    // Whole VC1 frames
+    // Whole frames of one channel
     if (!tx_valid) begin
       dropping <= 1'b0;
     end else if (tx_ctrl) begin
-      dropping <= drop_detector && header && tx_data[VC_BIT];
-      if (drop_detector && header && tx_data[VC_BIT]) valid = 1'b0;
+      dropping <= header && (tx_data[VC_BIT] ? drop_detector : drop_gram);
+      if (header && (tx_data[VC_BIT] ? drop_detector : drop_gram)) valid = 1'b0;
       if (corrupt_detector && header && tx_data[VC_BIT]) begin
         data[SPARE_BIT] = !data[SPARE_BIT];
       end
