@@ -1041,8 +1041,11 @@ missed by the coverage set, each for the reason given in
 ``cover_dl_cut`` reaches dl ``c_short_frame`` on chip 2, both on a16_l8_c4,
 and ``cover_all_wait`` reaches wst ``c_all_wait`` on the root of a16_l4_c2
 (``make test-cover_inv_cut test-cover_dl_cut test-cover_all_wait`` on the
-coverage builds, seed 1, read with ``verilator_coverage``). Those three
-points are therefore no longer listed.
+coverage builds, seed 1, read with ``verilator_coverage``). Merged with
+``cover_hold``, ``dl_layer_change`` and ``dl_calib`` on a16_l4_c1 and
+``cover_child_wait`` and ``tree_drop`` on a16_l4_c2 (seed 1 each), these
+runs reach every cover point of wst, dl and wgen in ``dv/bin/coverage_summary``.
+Those three points are therefore no longer listed.
 
 An uplink load reads weights only while data REs reach mac, and che writes
 estimates only during a pilot burst and about 65 cycles after it. A data
