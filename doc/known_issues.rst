@@ -89,8 +89,9 @@ first link frame                          only the tag beat of an inverse packet
                                           generation the root does not hold) is
                                           not built; separately, wgen takes a
                                           tag that ends with last as an invalid
-                                          tag and not as a cut frame, so the
-                                          cover point c_frame_cut is not reached
+                                          tag and not as a cut frame, so this
+                                          run does not reach the cover point
+                                          c_frame_cut (cover_inv_cut does)
 timing of che, inv, gram, mac and wgen    ``make synth-<unit>`` was not run on
 at full size                              this release's RTL, or ended before its
                                           timing report; the earlier che figure
@@ -110,11 +111,9 @@ hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           register-file write data
                                           (``make synth``), all before clock
                                           tree synthesis and hold repair
-coverage floors                           the cover points wst ``c_all_wait``, dl
-                                          ``c_short_frame``, inv ``c_out_held``
-                                          and wgen ``c_frame_cut`` are not
-                                          reached in the coverage builds; each
-                                          is listed with its reason in
+coverage floors                           the cover point inv ``c_out_held`` is
+                                          not reached in the coverage builds;
+                                          it is listed with its reason in
                                           ``dv/tests/known_failures.txt`` and
                                           reported as XFAIL; lines and branches
                                           of every unit are at 90 % or more in
@@ -175,14 +174,19 @@ are not fixed in this release.
   nkr_inv_stage are driven through logic after their last register, but
   ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
   optimistic for a layout of those modules alone.
+* The interface datasheet (section 4.6) does not say how soon after a
+  pilot's last beat a downlink symbol binds that pilot's generation. A
+  downlink symbol taken within about 30 cycles of the last pilot beat was
+  answered NO_WEIGHTS on every beat on both chips of a16_l4_c2, where the
+  reference model bound it to the pilot. With a gap of 64 cycles it binds
+  the pilot. This was seen while writing cover_all_wait and is not in a test.
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
 * Coverage shortfalls remain in the cover points of ing and mac (no
-  coverage run fills mac's look-ahead buffer), wst (no NO_SLOT, MISMATCH or
-  five-way wait), gram (no short or stale child Gram frame in a coverage
-  build), post (no alignment buffer overflow) and dl (no short layer frame
-  off the root), and in the lines and branches of common (macro-selection
-  functions that run at elaboration only).
+  coverage run fills mac's look-ahead buffer), gram (no short or stale child
+  Gram frame in a coverage build) and post (no alignment buffer overflow), and in the lines and
+  branches of common (macro-selection functions that run at elaboration
+  only).
 * The four-chip tree runs of ``tree_drop`` and ``tree_child_reset`` took
   close to or above the 900 s run limit on a machine loaded about 3.5 times
   over its cores; unloaded they take 90 to 315 s of CPU time.
