@@ -51,21 +51,6 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-tree_quad_full (accept suite), bundle     the exact weight-ready times of four
-timeout check of the 2 us deadline        64-antenna chips are 768, 864, 865 and
-                                          958 cycles on chips 0 to 3 (run with
-                                          ``+bto=4096``), within the 983-cycle
-                                          target; the test runs at CFG_BTO 835
-                                          (983 less the store's decision window
-                                          of NKR_WST_SLOTS + 4 = 148 cycles),
-                                          where the bundles of chips 1 to 3 lie
-                                          inside the window and time out, so
-                                          the check fails without a deadline
-                                          miss; checking the timeout exactly at
-                                          the metadata write, so that the window
-                                          applies only to a bundle never
-                                          written, would let the check run at
-                                          983 and is not built
 cover_dn_stall (a16_l8_c4, seed 1), a     in slot 2 the root is reset right
 root reset after an inverse packet's      after sending a link frame that holds
 first link frame                          only the tag beat of an inverse packet;

@@ -708,8 +708,7 @@ tree_drop_data    a16_l4_c4    2 of 2  849        583         exact, 96 STALE
 tree_dl           a64_l16_c2   1 of 1  185        839         every DL beat
 tree_dl           a128_l16_c1  1 of 1  88         741         every DL beat
 tree_dl           a16_l4_c4    1 of 1  280        583         every DL beat
-tree_quad_full    a64_l16_c4   0 of 1  304        958         BUNDLE_TO at
-                                                              CFG_BTO 835
+tree_quad_full    a64_l16_c4   1 of 1  304        958         every output
 ================  ===========  ======  =========  ==========  =================
 
 The rows of tree_quad, tree_crc, tree_crc_slot, tree_cut_gram,
@@ -741,19 +740,16 @@ its reset. Of the REs of the burst before the reset, 14 to 38 of 48 left as
 zeros with MERGE_TO, and all 144 REs after it did.
 
 tree_quad_full runs four 64-antenna chips (256 antennas, 273 PRBs, pilot and
-11 data symbols in each of two slots). An earlier run at CFG_BTO 983 cycles
-gave every output RE exact (output error -67.1 dB, SINR error 0.000 dB, 72,072
-REs), no input stall, an RE latency of at most 304 cycles (618 ns) against
-2.5 us and polled weight-ready times of 808, 904, 905 and 996 cycles on chips 0 to
-3, which left the deadline undecided.
-
-The exact figure decides it. Run with ``+bto=4096``, so that no bundle can
-time out, the bundles of the first slot were ready within 768, 864, 865 and
-958 cycles of their last pilot beat on chips 0 to 3 (760 to 768, 855 to 864,
-855 to 865 and 949 to 958 cycles per chip). Every chip meets the 2 us
-(983-cycle) target, the deepest leaf by 25 cycles. The architecture document
-(section 7) splits the leaf's time into its steps. The polled figures run 30
-to 40 cycles above the exact ones.
+11 data symbols in each of two slots) at CFG_BTO 983 cycles. On commit
+f75a86b it passed (``make accept``, 833 s of CPU time): every one of the
+272 bundles was valid on every chip, every one of the 72,072 output REs was
+exact (output error -67.1 dB, SINR error 0.000 dB), no input was stalled and
+the RE latency was at most 304 cycles (618 ns) against 2.5 us. The bundles
+were ready within 768, 864, 865 and 958 cycles of their last pilot beat on
+chips 0 to 3, timed exactly, which meets the 2 us (983-cycle) target on the
+deepest leaf by 25 cycles. The architecture document (section 7) splits the
+leaf's time into its steps. The polled figures were 808, 904, 905 and 996
+cycles, 30 to 40 cycles above the exact ones.
 
 The deadline is decided on the exact figure, not by the bundle timeout.
 The interface datasheet (section 6.7) lets a bundle that becomes ready
