@@ -320,6 +320,8 @@ module nkr_gram #(
       .rst_n            (rst_n),
       .cfg_child_en     (cfg_child_en),
       .cfg_child_timeout(cfg_child_timeout),
+      .che_done_valid   (che_done_valid),
+      .che_done_gen     (che_done_gen),
       .local_req        (gram_local_req),
       .local_gen        (gram_local_gen),
       .local_bundle     (gram_local_bundle),

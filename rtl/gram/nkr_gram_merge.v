@@ -11,6 +11,8 @@ module nkr_gram_merge #(
     input                             rst_n,
     input  [                     1:0] cfg_child_en,
     input  [                    15:0] cfg_child_timeout,
+    input                             che_done_valid,
+    input  [           NKR_GEN_W-1:0] che_done_gen,
     input                             local_req,
     input  [           NKR_GEN_W-1:0] local_gen,
     input  [        NKR_BUNDLE_W-1:0] local_bundle,
@@ -220,6 +222,28 @@ module nkr_gram_merge #(
   end
 
   // ==========================================================================
+  // First generation since reset
+  // ==========================================================================
+  // A child tag waits until che has finished a bundle since the reset, then
+  // a tag of an older generation is stale. It comes from before the reset,
+  // or from a pilot that this chip missed, so no local sum would ever join
+  // it and its entry would hold the in-order output until its timer ran
+  // out. The check applies until the first bundle is sent, after which the
+  // last one sent decides, so a wrap of the frame number cannot reach it.
+  reg                 gram_held_q;
+  reg [NKR_GEN_W-1:0] gram_first_gen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_held_q      <= 1'b0;
+      gram_first_gen_q <= {NKR_GEN_W{1'b0}};
+    end else if (che_done_valid && !gram_held_q) begin
+      gram_held_q      <= 1'b1;
+      gram_first_gen_q <= che_done_gen;
+    end
+  end
+
+  // ==========================================================================
   // Arrivals
   // ==========================================================================
   // An arrival joins the open entry of its bundle. Otherwise it is stale
@@ -280,6 +304,12 @@ module nkr_gram_merge #(
   wire gram_c1_stale = gram_last_valid_q && !gram_older(
       gram_last_gen_q, gram_last_bundle_q, c1_tag_gen, c1_tag_bundle
   );
+  wire gram_c0_before = !gram_last_valid_q && gram_older(
+      c0_tag_gen, {NKR_BUNDLE_W{1'b0}}, gram_first_gen_q, {NKR_BUNDLE_W{1'b0}}
+  );
+  wire gram_c1_before = !gram_last_valid_q && gram_older(
+      c1_tag_gen, {NKR_BUNDLE_W{1'b0}}, gram_first_gen_q, {NKR_BUNDLE_W{1'b0}}
+  );
 
   // Local
   wire gram_l_join = local_req && gram_l_hit && gram_lstate_q[gram_l_idx] == GRAM_NONE;
@@ -288,16 +318,18 @@ module nkr_gram_merge #(
   wire gram_l_open = local_req && !gram_l_hit && !gram_l_stale && gram_free;
 
   // Children, frames of a disabled child are consumed unread
-  wire gram_c0_req = c0_tag_valid && cfg_child_en[0];
+  wire gram_c0_req = c0_tag_valid && cfg_child_en[0] && gram_held_q;
+  wire gram_c0_old = gram_c0_stale || gram_c0_before;
   wire gram_c0_join = gram_c0_req && gram_c0_hit && gram_c0state_q[gram_c0_idx] == GRAM_NONE;
   wire gram_c0_dup = gram_c0_req && gram_c0_hit && gram_c0state_q[gram_c0_idx] != GRAM_NONE;
-  wire gram_c0_late = gram_c0_req && !gram_c0_hit && gram_c0_stale;
-  wire gram_c0_open = gram_c0_req && !gram_c0_hit && !gram_c0_stale && gram_free && !gram_l_open;
-  wire gram_c1_req = c1_tag_valid && cfg_child_en[1];
+  wire gram_c0_late = gram_c0_req && !gram_c0_hit && gram_c0_old;
+  wire gram_c0_open = gram_c0_req && !gram_c0_hit && !gram_c0_old && gram_free && !gram_l_open;
+  wire gram_c1_req = c1_tag_valid && cfg_child_en[1] && gram_held_q;
+  wire gram_c1_old = gram_c1_stale || gram_c1_before;
   wire gram_c1_join = gram_c1_req && gram_c1_hit && gram_c1state_q[gram_c1_idx] == GRAM_NONE;
   wire gram_c1_dup = gram_c1_req && gram_c1_hit && gram_c1state_q[gram_c1_idx] != GRAM_NONE;
-  wire gram_c1_late = gram_c1_req && !gram_c1_hit && gram_c1_stale;
-  wire gram_c1_open = gram_c1_req && !gram_c1_hit && !gram_c1_stale && gram_free &&
+  wire gram_c1_late = gram_c1_req && !gram_c1_hit && gram_c1_old;
+  wire gram_c1_open = gram_c1_req && !gram_c1_hit && !gram_c1_old && gram_free &&
       !gram_l_open && !gram_c0_open;
 
   wire [GRAM_ENT_W-1:0] gram_l_entry = gram_l_hit ? gram_l_idx : gram_free_idx;

@@ -992,6 +992,36 @@ module tb_gram_h #(
     expect_counts("C reset", 0, 0, 0);
 
     // ------------------------------------------------------------------------
+    // D: child frames from before a reset
+    // ------------------------------------------------------------------------
+    // Both children still send the generation from before the reset. Their
+    // tags wait until the first local bundle, then leave as stale at once,
+    // as does a later one of child 1 that comes before anything was sent.
+    // The new bundle must leave well before its child timer could run out.
+    cfg_child_timeout = 16'd3000;
+    reset_unit();
+    n_child_to  = 0;
+    n_stale_err = 0;
+    n_stale_cnt = 0;
+    n_cfg_mism  = 0;
+    send_child(0, child_frame(gen, 5, 7), 0, GB);
+    send_child(1, child_frame(gen, 6, 7), 0, GB);
+    repeat (200) @(negedge clk);
+    if (u_dut.u_merge.gram_open_q != '0 || n_stale_cnt != 0 || frames_out != 0) begin
+      error("D: a child frame was taken before the first local bundle");
+    end
+    gen++;
+    issue_local(gen, 0, 0, 7, 0, f);
+    fc0 = child_frame(gen, 0, 7);
+    fc1 = child_frame(gen, 0, 7);
+    send_child(0, fc0, 0, GB);
+    send_child(1, child_frame(gen - 1, 7, 7), 0, GB);
+    send_child(1, fc1, 0, GB);
+    expect_q.push_back(merged(f, 1, fc0, 1, fc1, 1, 0, 0));
+    wait_out(1, 1500);
+    expect_counts("D before the reset", 0, 3, 0);
+
+    // ------------------------------------------------------------------------
     // Result
     // ------------------------------------------------------------------------
     repeat (50) @(negedge clk);
