@@ -418,6 +418,15 @@ frame whose bundle is not newer than the last one sent is stale and is
 dropped, raising and counting STALE. The included sums are added modulo
 2^44.
 
+After a core reset the merge takes no child tag until a bundle has come from
+che, and it keeps that bundle's generation. Until the first merged bundle is
+sent, a child tag of an older generation is dropped as stale in the same way.
+Without this a child's Gram of the slot before a reset would open an entry
+that no local sum joins, and that entry would hold the in-order output until
+its timer ran out, past the bundle timeout of the next slot. After the first
+bundle is sent, the last one sent decides alone, so the frame number's wrap
+never meets the kept generation.
+
 4.6 inv
 -------
 

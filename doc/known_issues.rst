@@ -61,31 +61,6 @@ timeout check of the 2 us deadline        64-antenna chips are 768, 864, 865 and
                                           applies only to a bundle never
                                           written, would let the check run at
                                           983 and is not built
-cover_dn_stall (a16_l8_c4, seed 1), a     in slot 2 the root is reset right
-root reset after an inverse packet's      after sending a link frame that holds
-first link frame                          only the tag beat of an inverse packet;
-                                          the children's wgen receive that tag
-                                          with last about 1,100 cycles later, at
-                                          their session flush, but the root's
-                                          gram merge then opens an entry for a
-                                          child's Gram partial of the slot from
-                                          before the reset, which no local sum
-                                          will join, and holds it at the head of
-                                          its in-order output until the child
-                                          timer runs out, so the next slot's
-                                          inverse packets start about 4,350
-                                          cycles after its pilot, past the test's
-                                          CFG_BTO of 4,096; the slot's bundles
-                                          time out on every chip (root 3 of 24
-                                          valid) and its REs leave as zeros with
-                                          INVALID; this was found by probing one
-                                          run and reading the gram RTL, and the
-                                          fix (dropping a child partial whose
-                                          generation the root does not hold) is
-                                          not built; separately, wgen takes a
-                                          tag that ends with last as an invalid
-                                          tag and not as a cut frame, so the
-                                          cover point c_frame_cut is not reached
 timing of che, wst, link, inv, gram, mac  ``make synth-<unit>`` was not run on
 and wgen at full size                     this release's RTL, or ended before its
                                           timing report; the earlier che figure

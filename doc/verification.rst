@@ -337,7 +337,8 @@ tree_child_reset    core reset of a non-root chip (the middle chip or a leaf of
                     four) halfway through a data symbol, every later RE of the
                     slot zeros with MERGE_TO, the parent's LINK_DOWN, ROLE and
                     pilot table rewritten, links up in a new epoch, the next two
-                    slots exact
+                    slots exact with every bundle valid and none bad on every
+                    chip
 tree_cut_gram       the deepest leaf's upward line cut inside its first Gram
                     packet of a slot for 300 cycles (the short unit dropped as a
                     CRC error and replayed in time, every output exact) or 6,000
@@ -398,11 +399,18 @@ cover_late_gram     child Gram frames replayed after CFG_CTO and dropped as stal
 cover_flush         a root reset while the child's downlink output is held, then
                     the root rejoins (a16_l4_c2)
 cover_dn_stall      the down line to chip 1 cut during inverse traffic, then a
-                    root reset between the two link frames of an inverse packet
-                    (a16_l8_c4); its first run found inv starting a row pass
-                    before the previous pass's field rows were in, after the
-                    cut had stalled the inverse output, which deadlocked the
-                    root's inverter and is now fixed
+                    root reset between the two link frames of an inverse packet,
+                    the children's later Gram of that slot dropped as stale at
+                    the root, the next slot exact with every bundle valid on
+                    every chip (a16_l8_c4); its first run found inv starting a
+                    row pass before the previous pass's field rows were in,
+                    after the cut had stalled the inverse output, which
+                    deadlocked the root's inverter and is now fixed
+tree_reset_recover  a root reset at the end of a pilot of 12 one-PRB bundles,
+                    the children's Gram that reaches the rejoined root held
+                    until its first bundle of the next slot and then dropped as
+                    stale, that slot exact with every bundle valid on every
+                    chip (a16_l4_c4)
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)

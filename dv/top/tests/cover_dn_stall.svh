@@ -15,8 +15,10 @@
 // right after it has sent chip 1 a link frame that starts an inverse packet
 // and does not end it. Chip 1 holds the first part of the packet until the
 // root's new INIT flushes its parent port, which must end the packet short,
-// so chip 1's wgen cuts that bundle. The root rejoins and slot 3 must equal
-// the model.
+// so chip 1's wgen cuts that bundle. The root rejoins, and the children's
+// Gram of slot 2 that reaches it afterwards must be dropped as stale. Slot
+// 3, the first slot after the reset, must have every bundle valid on every
+// chip, none counted bad, and equal the model.
 
 int dn_stall_request = 0;
 int dn_stall_served  = 0;
@@ -72,7 +74,8 @@ task automatic test_cover_dn_stall();
   int        headers = 0;
   string     seen = "";
   longint    frame_end = -1;
-  bit [31:0] err, replays;
+  bit [31:0] err, replays, stale;
+  bit [31:0] bad_before[CHIPS], bad;
 
   tree_start("cover_dn_stall", 4_000_000);
   if (CHIPS != 4 || NKR_LAYERS < 8) begin
@@ -187,12 +190,21 @@ task automatic test_cover_dn_stall();
     tree_apb[c].wr(REG_ERR, err);
   end
 
-  // Slot 3 exact
+  // Slot 3 exact, every bundle valid on every chip
+  for (int c = 0; c < CHIPS; c++)
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_BAD), bad_before[c]);
   tree_short_channel(3);
   env.clear_phase();
   tree_run_next_slot(classes, 2, 3);
   env.drain();
   env.check_accuracy("slot 3");
+  for (int c = 0; c < CHIPS; c++) begin
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_BAD), bad);
+    if (bad != bad_before[c])
+      env.fail($sformatf("slot 3: chip %0d counted %0d bundles bad", c, bad - bad_before[c]));
+  end
+  tree_apb[0].rd(REG_CNT_BASE + 16'(4 * TREE_CNT_STALE), stale);
+  $display("FIGURES %s: root drops %0d child Gram frames from before its reset", env.name, stale);
 
   tree_child_counts = 1'b0;
   tree_check_chips((1 << TREE_ERR_LINK_CRC) | (1 << TREE_ERR_REPLAY) | (1 << TREE_ERR_LINK_DOWN) |

@@ -12,11 +12,14 @@
 // every later RE of slot 1 must leave the root as zeros with MERGE_TO, and
 // the REs before the reset in that symbol may do so as well. Software then
 // writes ROLE and the pilot table of the chip, the links come up in a new
-// epoch, and slots 2 and 3 must match the model bit for bit.
+// epoch, and slots 2 and 3 must match the model bit for bit. Slot 2 is the
+// first full slot after the reset, and every one of its bundles must become
+// valid on every chip, with no bundle counted bad anywhere.
 task automatic test_tree_child_reset();
   int classes[14] = '{0, 0, CLASS_PILOT, CLASS_DATA, CLASS_DATA, CLASS_DATA, 0, 0, 0, 0, 0, 0,
                       0, 0};
   int victim, lo, hi, sfn, slot;
+  bit [31:0] bad_before[CHIPS], bad;
   longint t0, reset_at, rejoin_took = -1;
   bit rejoined = 1'b0;
 
@@ -86,13 +89,22 @@ task automatic test_tree_child_reset();
                   "partials lost with the reset chip");
   if (tree_merge_expected == 0) env.fail("no RE was sent while the chip was out");
 
-  // Slots 2 and 3 exact
+  // Slots 2 and 3 exact. The pilot of each is polled until its bundles are
+  // valid on every chip.
   for (int i = 2; i < 4; i++) begin
+    for (int c = 0; c < CHIPS; c++)
+      tree_apb[c].rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_BAD), bad_before[c]);
     tree_short_channel(i);
     env.clear_phase();
     tree_run_next_slot(classes, 2, 5);
     env.drain();
     env.check_accuracy($sformatf("slot %0d", i));
+    for (int c = 0; c < CHIPS; c++) begin
+      tree_apb[c].rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_BAD), bad);
+      if (bad != bad_before[c])
+        env.fail($sformatf("slot %0d: chip %0d counted %0d bundles bad", i, c,
+                           bad - bad_before[c]));
+    end
   end
 
   tree_check_chips((1 << TREE_ERR_STALE) | (1 << TREE_ERR_MERGE_TO) | (1 << TREE_ERR_LINK_CRC) |
