@@ -309,18 +309,16 @@ child's partial of an RE for up to CFG_MTO cycles from the RE's arrival from
 mac, and an RE that is not complete by then leaves as zeros with MERGE_TO. A
 child frame or partial older than the one awaited is dropped with STALE.
 
-After a core reset a chip takes no child Gram frame until che has finished
-its first bundle, and the generation of that bundle is kept. Until the chip
-sends its first merged bundle, a child Gram frame of an older generation is
-dropped when its tag arrives, because it comes from before the reset or from a
-pilot that the chip missed and no local sum will join it. Each such frame
-raises STALE and counts once in the STALE counter, and nothing of it leaves
-the chip, so its bundle times out on the chips that hold it. A chip that has
-been reset therefore costs the tree no more than the slot of its reset. Every
-bundle of the first slot whose pilot starts after the chip is out of reset and
-its tree ports are up again is valid on every chip. A child's Gram frames wait
-at its port until the chip has a pilot bundle of its own, so a chip with
-enabled children needs the pilot symbols as well.
+After a core reset a chip holds its children's Gram frames at its child ports
+until che has finished its first bundle, whose generation is kept. Until the
+chip sends its first merged bundle, a child Gram frame of an older generation
+is dropped when its tag arrives, because it comes from before the reset or
+from a pilot that the chip missed, and no local sum will join it. Each such
+frame raises STALE and counts once in the STALE counter. Nothing of it leaves
+the chip, so its bundle times out with BUNDLE_TO on the chips that hold it. A
+reset chip therefore costs the tree no more than the slot of its reset, and
+every bundle of the first slot whose pilot starts after the chip is out of
+reset and its tree ports are up again is valid on every chip.
 
 A chip that misses a pilot symbol holds no generation for that slot. Its own
 data REs of the slot carry NO_WEIGHTS, it raises NO_WEIGHTS, and it counts no

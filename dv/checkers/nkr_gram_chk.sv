@@ -37,6 +37,11 @@ module nkr_gram_chk #(
     input logic         gram_up_last,
     input logic         lnk_up_gram_ready,
     input logic [  3:0] merge_open,
+    input logic         merge_held,
+    input logic         c0_tag_accept,
+    input logic         c1_tag_accept,
+    input logic         c0_before_drop,
+    input logic         c1_before_drop,
     input logic [ 31:0] gram_err,
     input logic [ 15:0] gram_cnt
 );
@@ -188,6 +193,11 @@ module nkr_gram_chk #(
       lnk_c1_gram_last
   ));
 
+  // After a reset no child tag joins the merge before the first local bundle
+  a_child_after_local :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !merge_held |-> !c0_tag_accept && !c1_tag_accept && !c0_before_drop && !c1_before_drop);
+
   a_err_bits :
   assert property (@(posedge clk) disable iff (checks_off)
       (gram_err & ~ERR_USED) == '0 && (gram_cnt & ~CNT_USED) == '0);
@@ -207,6 +217,9 @@ module nkr_gram_chk #(
 
   c_stale :
   cover property (@(posedge clk) disable iff (checks_off) gram_cnt[7]);
+
+  c_stale_before_first :
+  cover property (@(posedge clk) disable iff (checks_off) c0_before_drop || c1_before_drop);
 
 endmodule
 
@@ -245,6 +258,11 @@ bind nkr_gram nkr_gram_chk #(
     .gram_up_last     (gram_up_last),
     .lnk_up_gram_ready(lnk_up_gram_ready),
     .merge_open       (u_merge.gram_open_q),
+    .merge_held       (u_merge.gram_held_q),
+    .c0_tag_accept    (gram_c0_tag_accept),
+    .c1_tag_accept    (gram_c1_tag_accept),
+    .c0_before_drop   (u_merge.gram_c0_late && u_merge.gram_c0_before),
+    .c1_before_drop   (u_merge.gram_c1_late && u_merge.gram_c1_before),
     .gram_err         (gram_err),
     .gram_cnt         (gram_cnt)
 );

@@ -6,17 +6,20 @@
 
 `include "nkr_tb_tree.svh"
 
-// Slot 0 runs a pilot of 12 one-PRB bundles, and the root is reset as soon
-// as the last pilot RE is in, while the children still hold the Gram of the
-// last bundles. Once the root has rejoined, those frames reach it before it
-// has a generation of its own. They must wait there and be dropped as stale
-// at the root's first bundle of slot 1, so that slot 1, the first slot after
-// the reset, has every bundle valid on every chip and equals the model.
+// Slot 0 runs a pilot of 24 one-PRB bundles. Halfway through it the root
+// is reset, and while it rejoins the children take the rest of the pilot.
+// Their up ports are down, so their Gram of those bundles waits in the
+// staging queues and in gram, and what is left after the new session
+// reaches the root before it has a generation of its own. Those frames must
+// wait there and be dropped as stale at the root's first bundle of slot 1,
+// so that slot 1, the first slot after the reset, has every bundle valid on
+// every chip, none counted bad, and equals the model.
 
 task automatic test_tree_reset_recover();
   int        classes[14] = '{0, 0, CLASS_PILOT, CLASS_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
   int        lo, hi, sfn, slot;
   longint    t0, took;
+  int        root_model;
   bit [31:0] err, stale;
   bit [31:0] bad_before[CHIPS], bad;
 
@@ -31,13 +34,15 @@ task automatic test_tree_reset_recover();
   env.sc.l         = 4;
   env.sc.p         = 1;
   env.sc.prb_first = 40;
-  env.sc.prb_count = 12;
+  env.sc.prb_count = 24;
   env.sc.bto       = 4096;
   lo = env.sc.prb_first * 12;
   hi = (env.sc.prb_first + env.sc.prb_count) * 12;
   tree_pilots(lo, hi);
 
-  // Slot 0, root reset at the end of its pilot
+  // Slot 0, root reset halfway through its pilot. The REs that the root
+  // misses go to a model of their own, so that the root's model holds what
+  // the root holds.
   tree_short_channel(0);
   env.clear_phase();
   sfn  = env.pos_sfn;
@@ -46,12 +51,25 @@ task automatic test_tree_reset_recover();
   tree_schedule(slot, classes);
   t0 = u_harness.vchip[0].cycle;
   tree_symbol_key = (slot << 4) | 2;
-  for (int s = lo; s < hi; s++) tree_send_re(make_tag(s, sfn, slot, 2), 1'b1);
+  for (int s = lo; s < (lo + hi) / 2; s++) tree_send_re(make_tag(s, sfn, slot, 2), 1'b1);
   tree_idle();
   env.core_reset(20);
-  env.wait_core_ready();
-  tree_rejoin_chip(0, lo, hi, took);
-  env.note($sformatf("root links up again %0d cycles after its reset", took));
+  root_model   = env.model;
+  env.model    = nkr_dpi_model_new(CHIPS * NKR_ANTENNAS, NKR_LAYERS, NKR_PRBS);
+  tree_skip[0] = 1'b1;
+  fork
+    begin
+      env.wait_core_ready();
+      tree_rejoin_chip(0, lo, hi, took);
+      env.note($sformatf("root links up again %0d cycles after its reset", took));
+    end
+    begin
+      for (int s = (lo + hi) / 2; s < hi; s++) tree_send_re(make_tag(s, sfn, slot, 2), 1'b1);
+      tree_idle();
+    end
+  join
+  tree_skip[0] = 1'b0;
+  env.model    = root_model;
   while (u_harness.vchip[0].cycle - t0 < longint'(env.symbol_period)) @(negedge u_harness.clk);
   env.advance_slot();
   for (int c = 1; c < CHIPS; c++) begin
@@ -60,7 +78,8 @@ task automatic test_tree_reset_recover();
     tree_apb[c].wr(REG_ERR, err);
   end
   tree_apb[0].rd(REG_CNT_BASE + 16'(4 * TREE_CNT_STALE), stale);
-  if (stale != 0) env.fail($sformatf("the root dropped %0d Gram frames before its first pilot", stale));
+  if (stale != 0)
+    env.fail($sformatf("the root dropped %0d Gram frames before its first pilot", stale));
 
   // Slot 1 exact, every bundle valid on every chip
   for (int c = 0; c < CHIPS; c++)
