@@ -51,32 +51,6 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-cover_dn_stall (a16_l8_c4, seed 1), a     in slot 2 the root is reset right
-root reset after an inverse packet's      after sending a link frame that holds
-first link frame                          only the tag beat of an inverse packet;
-                                          the children's wgen receive that tag
-                                          with last about 1,100 cycles later, at
-                                          their session flush, but the root's
-                                          gram merge then opens an entry for a
-                                          child's Gram partial of the slot from
-                                          before the reset, which no local sum
-                                          will join, and holds it at the head of
-                                          its in-order output until the child
-                                          timer runs out, so the next slot's
-                                          inverse packets start about 4,350
-                                          cycles after its pilot, past the test's
-                                          CFG_BTO of 4,096; the slot's bundles
-                                          time out on every chip (root 3 of 24
-                                          valid) and its REs leave as zeros with
-                                          INVALID; this was found by probing one
-                                          run and reading the gram RTL, and the
-                                          fix (dropping a child partial whose
-                                          generation the root does not hold) is
-                                          not built; separately, wgen takes a
-                                          tag that ends with last as an invalid
-                                          tag and not as a cut frame, so this
-                                          run does not reach the cover point
-                                          c_frame_cut (cover_inv_cut does)
 timing of che, inv, gram, mac and wgen    ``make synth-<unit>`` was not run on
 at full size                              this release's RTL, or ended before its
                                           timing report; the earlier che figure
@@ -96,14 +70,6 @@ hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           register-file write data
                                           (``make synth``), all before clock
                                           tree synthesis and hold repair
-coverage floors                           the cover point inv ``c_out_held`` is
-                                          not reached in the coverage builds;
-                                          it is listed with its reason in
-                                          ``dv/tests/known_failures.txt`` and
-                                          reported as XFAIL; lines and branches
-                                          of every unit are at 90 % or more in
-                                          the merged runs of section 7.2 of the
-                                          verification document
 CI time                                   above the half-hour aim; ``.ci/run``
                                           took 6,804 s and 399 CPU minutes on
                                           this 8-core machine while layouts and

@@ -342,7 +342,8 @@ tree_child_reset    core reset of a non-root chip (the middle chip or a leaf of
                     four) halfway through a data symbol, every later RE of the
                     slot zeros with MERGE_TO, the parent's LINK_DOWN, ROLE and
                     pilot table rewritten, links up in a new epoch, the next two
-                    slots exact
+                    slots exact with every bundle valid and none bad on every
+                    chip
 tree_cut_gram       the deepest leaf's upward line cut inside its first Gram
                     packet of a slot for 300 cycles (the short unit dropped as a
                     CRC error and replayed in time, every output exact) or 6,000
@@ -403,11 +404,19 @@ cover_late_gram     child Gram frames replayed after CFG_CTO and dropped as stal
 cover_flush         a root reset while the child's downlink output is held, then
                     the root rejoins (a16_l4_c2)
 cover_dn_stall      the down line to chip 1 cut during inverse traffic, then a
-                    root reset between the two link frames of an inverse packet
-                    (a16_l8_c4); its first run found inv starting a row pass
-                    before the previous pass's field rows were in, after the
-                    cut had stalled the inverse output, which deadlocked the
-                    root's inverter and is now fixed
+                    root reset between the two link frames of an inverse packet,
+                    the children's later Gram of that slot dropped as stale at
+                    the root, the next slot exact with every bundle valid on
+                    every chip (a16_l8_c4); its first run found inv starting a
+                    row pass before the previous pass's field rows were in,
+                    after the cut had stalled the inverse output, which
+                    deadlocked the root's inverter and is now fixed
+tree_reset_recover  a root reset halfway through a pilot of 24 one-PRB bundles
+                    while the children take the rest, the children's Gram that
+                    reaches the rejoined root held until its first bundle of
+                    the next slot and then dropped as stale, that slot exact
+                    with every bundle valid and none bad on every chip
+                    (a16_l4_c4)
 cover_inv_cut       a root reset right after a link frame that carries body
                     beats of the last bundle's inverse packet and does not end
                     it, so that every child cuts that packet after a body beat
@@ -1025,18 +1034,15 @@ dl and ``c_replay_across_slot`` in link). ``cover_hold`` reaches wst
 ``c_no_slot`` and post ``c_overflow``, and ``cover_late_gram`` reaches gram
 ``c_stale``. ``cover_child_wait`` reaches ing ``c_dat_stall`` and
 ``c_overflow``, mac ``c_load_buffer_full`` and wst ``c_ld_mismatch`` in its
-own run on a16_l4_c2, which is not in the table. The cover points below are
-missed by the coverage set, each for the reason given in
-``dv/tests/known_failures.txt``:
+own run on a16_l4_c2, which is not in the table. gram's short-frame cover
+needs a child Gram packet of two link frames, that is eight or more layers,
+and ``tree_cut_gram`` seed 2 reaches it on a16_l8_c4.
 
-* gram's short-frame cover: it needs a child Gram packet of two link frames,
-  that is eight or more layers (``tree_cut_gram`` seed 2 reaches it on
-  a16_l8_c4),
-* inv ``c_out_held``: it needs an inverse packet of two link frames (eight
-  or more layers) held by the root's downward port, which ``cover_dn_stall``
-  aims at on a16_l8_c4 (its run stops at the inv assertion ``a_stall_ends``,
-  so the point is not measured). At four layers the downward port stages a
-  7-beat inverse packet whole, so no way to reach it there was found.
+``cover_dn_stall`` reaches inv ``c_out_held`` on a16_l8_c4, where an
+inverse packet spans two link frames and the root's downward port holds it
+(``make test-cover_dn_stall`` on the coverage build, seed 1, read with
+``verilator_coverage``). At four layers the downward port stages a 7-beat
+inverse packet whole, so the point is not reached there.
 
 ``cover_inv_cut`` reaches wgen ``c_frame_cut`` on chips 1 to 3 and
 ``cover_dl_cut`` reaches dl ``c_short_frame`` on chip 2, both on a16_l8_c4,
