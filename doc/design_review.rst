@@ -223,3 +223,99 @@ The findings and their resolutions are listed below.
      - seq unit test of armed commit; gram unit test of id mismatch; make
        test-reconfig (configuration changed every slot, writes that straddle
        a slot boundary, a commit naming the slot in progress refused).
+
+3. Review of the landed design
+==============================
+
+A later code review of the landed RTL, tests and known-issue list worked
+cases through the block in the same way. Its findings are listed below with
+the fix and the test or run that covers each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C-01
+     - After a root core reset that follows a link frame holding only the
+       tag beat of an inverse packet, a child's Gram partial of the slot
+       before the reset opened an entry in the root's merge that no local sum
+       would join. It held the in-order output until CFG_CTO ran out, so the
+       next slot's bundles timed out on every chip (root 3 of 24 valid).
+     - high
+     - After a core reset the merge holds child Gram tags until che has
+       finished its first bundle and keeps that bundle's generation. Until
+       the first merged bundle is sent, a child tag of an older generation
+       is dropped on arrival and counted in STALE, and nothing of it leaves
+       the chip.
+     - gram unit test, scenario D; gram checker assertion
+       a_child_after_local; make test-cover_dn_stall (next slot valid on
+       every chip and exact); make test-tree_reset_recover (root reset
+       halfway through a pilot on four chips, next slot valid and none bad on
+       every chip, exact); make test-tree_child_reset (first full slot after
+       a child reset valid and none bad on every chip, exact).
+   * - C-02
+     - tree_quad_full ran at CFG_BTO 835, 983 cycles less the store's
+       decision window, and so required every bundle within 835 cycles,
+       which is stricter than the 2 us requirement. Bundles ready between
+       855 and 958 cycles timed out and the run failed.
+     - low
+     - The deadline is decided by the bound monitor's exact ready time at
+       the valid write, which fails a run above 983 cycles on any chip. The
+       test runs at CFG_BTO 983 and requires every bundle valid.
+     - make accept (tree_quad_full, every bundle of both slots valid, worst
+       958 cycles on the deepest leaf, every output exact).
+   * - C-03
+     - With one-PRB bundles weight generation needs more array time a
+       bundle than the bundle's pilot REs take, so the bundles queue. With a
+       data symbol right after the pilot, 136 bundles at 128 antennas left
+       bundles 103 to 135 unready when their data came, and under the reset
+       CFG_BTO 244 of 1,632 REs were dropped with FIFO_OVF. No rule said
+       which configurations are safe.
+     - medium
+     - The interface datasheet (section 6.8) states the rule from the array
+       time, its table by bundle size and antenna count, and the outcome
+       outside it (zeros with INVALID, BUNDLE_BAD, UL_RE_FLAG, BUNDLE_TO and
+       ``irq``, or FIFO_OVF under a CFG_BTO longer than the symbol).
+     - make test-bundles_1prb_inside (10 PRBs at CFG_BTO 983 on a64_l16_c1
+       in CI, 97 PRBs on a128_l16_c1 in make accept, every RE exact); make
+       test-bundles_1prb_outside (136 PRBs on both builds, late bundles
+       zeroed and counted, next slot exact).
+   * - C-04
+     - The inv checker allowed a held inverse output 4,000 cycles
+       (a_stall_ends), but wgen legally holds it for a whole data burst while
+       one-PRB bundles queue (13,149 cycles at 128 antennas), and a down-line
+       outage holds it through the replay timer and a round trip.
+     - low
+     - The bound is derived in the checker from a full data burst, two
+       queued bundles, one inverse packet and one link outage with its
+       replay (18,545 cycles at 16 layers).
+     - make test-bundles_1prb_outside (a128_l16_c1, 13,149-cycle hold
+       passes); make test-inv; every top-level run.
+   * - C-05
+     - A load of a bundle that its generation never opened, while a later
+       pilot had superseded that generation but the store still held it, was
+       answered MISMATCH (GEN_MISM), where the bundle life cycle gives
+       INVALID.
+     - low
+     - Such a load is answered INVALID for as long as the store holds the
+       generation. MISMATCH is left for a released generation or a freed
+       slot.
+     - wst unit test (unopened bundle while held and after release); wst
+       checker assertions a_ld0_unopened and a_ld1_unopened; make
+       test-wst_unopened (REs zero with INVALID, UL_RE_FLAG counted, no
+       GEN_MISM).
+   * - C-06
+     - NKR_LINK_FLUSH_CYC below 3 let the staging queue's idle close take
+       the frame CRC before the CRC register held the last beat, and nothing
+       stopped such a build.
+     - medium
+     - nkr_link_txq refuses to elaborate unless the value lies between 3 and
+       16 (the CRC register's delay and the 4-bit idle count).
+     - make lint and make elab at the shipped value of 8; a Verilator lint of
+       nkr_top with the value at 2 and 17 fails, at 3 and 16 passes (run by
+       hand, not in CI).
