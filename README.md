@@ -239,23 +239,34 @@ module at full size. The cell counts below are those of the flow's synthesis
 | post | 262,425 | 138,068 | not laid out, no replicated module |
 | link, one tree port (`syn/pnr_link_port.v`) | 55,354 | | not laid out, stopped at floorplan |
 | inv, one elimination step (inv_stage) | 103,475 | 91,788 | not laid out, too large |
-| che lanes (che_resid_scale, che_dsp_lane, che_est_comp) | 8,437, 7,850, 5,158 | | not started |
+| che, one estimate component (che_est_comp) | 5,158 | | full size, finished (below) |
+| che, one residual term (che_resid_scale) | 8,437 | | full size, not finished on this release |
+| che, one despread lane (che_dsp_lane) | 7,850 | | full size, not finished on this release |
 | dl, gram, che, mac whole | | not measured | |
 
-One layout reached the finish stage on this release, that of one complex
-MAC of mac at full size, on the RTL of f75a86b. Its figures are given below,
-as `syn/pnr_row.py` wrote them. The slack is that of the routed and
-extracted design with propagated clocks. The module has no APB clock.
+Two layouts reached the finish stage on this release, each of one
+replicated module at full size: one complex MAC of mac on the RTL of
+f75a86b, and one estimate component of che on the RTL of 3681c88. Their
+figures are given below, as `syn/pnr_row.py` wrote them. The slack is that
+of the routed and extracted design with propagated clocks. The modules have
+no APB clock.
 
 | unit | build | cells | area, um^2 | utilization | setup slack WC / BC, ps | hold slack WC / BC, ps | route DRC | unrouted nets | wall time | peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mac_cmac | 64_16_273 | 10,155 | 1,184 | 41 % | +509.5 / +1236.3 | +56.3 / +25.2 | 0 | 0 | 28 min | 3.2 GB | `make pnr PNR_UNIT=mac_cmac PNR_BUILD=64_16_273` |
+| che_est_comp | 64_16_273 | 5,516 | 647 | 41 % | +669.2 / +1331.1 | +18.5 / +14.4 | 0 | 0 | 13 min | 2.1 GB | `make pnr PNR_UNIT=che_est_comp PNR_BUILD=64_16_273` |
 
 In the same run the clock tree stage met setup by +523 ps and hold by 0.7 ps,
 and the hold repair and routing that followed left 25.2 ps of hold slack at
 BC. This layout covers one of the 256 copies (16 layers by 16 lanes) in the
 array of mac. The rest of mac, with its CSA trees, rounding and weight
 registers, is not laid out.
+
+The estimate component of che met setup by +675 ps after clock tree
+synthesis, where the hold repair inserted 11 buffers for 18 endpoints. It is
+one of the 64 copies in the estimate stage of che at 16 layers. Its inputs
+enter the partial products directly, with the 150 ps register budget of
+`syn/nkr.sdc`, because che registers them before the stage.
 
 No other layout finished on this release. The layout of seq at full size was
 stopped by the machine's memory limit in detailed routing once, and was
