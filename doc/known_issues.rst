@@ -24,19 +24,20 @@ make synth on the full design               seq, ing, dl, wst and link have
                                             count; che, inv, gram and mac were not
                                             synthesized on this release (README,
                                             Synthesis)
-make pnr                                    two layouts finished on this release,
-                                            a complex MAC of mac (mac_cmac) and an
-                                            estimate component of che
-                                            (che_est_comp) at full size, with no
-                                            negative slack and no route DRC; seq at
-                                            full size and wst at 16_4_2 stopped in
-                                            detailed routing and global placement,
-                                            wgen, ing, post, link's tree port and
-                                            inv's elimination step exceed the layout
-                                            size, che's residual term and despread
-                                            lane did not finish, and the rest of mac
-                                            and che was not laid out (README,
-                                            Layout)
+make pnr                                    three layouts finished on this
+                                            release, a complex MAC of mac
+                                            (mac_cmac), and an estimate component
+                                            and a residual term of che
+                                            (che_est_comp, che_resid_scale) at full
+                                            size, with no negative slack and no
+                                            route DRC; seq at full size and wst at
+                                            16_4_2 stopped in detailed routing and
+                                            global placement, wgen, ing, post,
+                                            link's tree port and inv's elimination
+                                            step exceed the layout size, che's
+                                            despread lane did not finish, and the
+                                            rest of mac and che was not laid out
+                                            (README, Layout)
 gate-level simulation of the whole netlist  ``make gate-sim`` passes with two or
                                             three units as gates at a time (seq,
                                             wst, wgen), because nkr_top synthesized

@@ -240,13 +240,14 @@ module at full size. The cell counts below are those of the flow's synthesis
 | link, one tree port (`syn/pnr_link_port.v`) | 55,354 | | not laid out, stopped at floorplan |
 | inv, one elimination step (inv_stage) | 103,475 | 91,788 | not laid out, too large |
 | che, one estimate component (che_est_comp) | 5,158 | | full size, finished (below) |
-| che, one residual term (che_resid_scale) | 8,437 | | full size, not finished on this release |
+| che, one residual term (che_resid_scale) | 8,437 | | full size, finished (below) |
 | che, one despread lane (che_dsp_lane) | 7,850 | | full size, not finished on this release |
 | dl, gram, che, mac whole | | not measured | |
 
-Two layouts reached the finish stage on this release, each of one
+Three layouts reached the finish stage on this release, each of one
 replicated module at full size: one complex MAC of mac on the RTL of
-f75a86b, and one estimate component of che on the RTL of 3681c88. Their
+f75a86b, and one estimate component and one residual term of che on the
+RTL of 3681c88. Their
 figures are given below, as `syn/pnr_row.py` wrote them. The slack is that
 of the routed and extracted design with propagated clocks. The modules have
 no APB clock.
@@ -255,6 +256,7 @@ no APB clock.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mac_cmac | 64_16_273 | 10,155 | 1,184 | 41 % | +509.5 / +1236.3 | +56.3 / +25.2 | 0 | 0 | 28 min | 3.2 GB | `make pnr PNR_UNIT=mac_cmac PNR_BUILD=64_16_273` |
 | che_est_comp | 64_16_273 | 5,516 | 647 | 41 % | +669.2 / +1331.1 | +18.5 / +14.4 | 0 | 0 | 13 min | 2.1 GB | `make pnr PNR_UNIT=che_est_comp PNR_BUILD=64_16_273` |
+| che_resid_scale | 64_16_273 | 8,937 | 1,076 | 41 % | +634.5 / +1312.8 | +39.4 / +14.3 | 0 | 0 | 21 min | 2.9 GB | `make pnr PNR_UNIT=che_resid_scale PNR_BUILD=64_16_273` |
 
 In the same run the clock tree stage met setup by +523 ps and hold by 0.7 ps,
 and the hold repair and routing that followed left 25.2 ps of hold slack at
@@ -264,8 +266,10 @@ registers, is not laid out.
 
 The estimate component of che met setup by +675 ps after clock tree
 synthesis, where the hold repair inserted 11 buffers for 18 endpoints. It is
-one of the 64 copies in the estimate stage of che at 16 layers. Its inputs
-enter the partial products directly, with the 150 ps register budget of
+one of the 64 copies in the estimate stage of che at 16 layers. The residual
+term met setup by +656 ps there, with 21 hold buffers for 14 endpoints, and
+is one of the 32 copies in the residual stage. The inputs of both enter
+their partial products directly, with the 150 ps register budget of
 `syn/nkr.sdc`, because che registers them before the stage.
 
 No other layout finished on this release. The layout of seq at full size was
