@@ -24,20 +24,18 @@ make synth on the full design               seq, ing, dl, wst and link have
                                             count; che, inv, gram and mac were not
                                             synthesized on this release (README,
                                             Synthesis)
-make pnr                                    three layouts finished on this
-                                            release, a complex MAC of mac
-                                            (mac_cmac), and an estimate component
-                                            and a residual term of che
-                                            (che_est_comp, che_resid_scale) at full
-                                            size, with no negative slack and no
-                                            route DRC; seq at full size and wst at
-                                            16_4_2 stopped in detailed routing and
-                                            global placement, wgen, ing, post,
-                                            link's tree port and inv's elimination
-                                            step exceed the layout size, che's
-                                            despread lane did not finish, and the
-                                            rest of mac and che was not laid out
-                                            (README, Layout)
+make pnr                                    four layouts finished on this release,
+                                            each of one replicated module at full
+                                            size with no negative slack and no
+                                            route DRC, a complex MAC of mac
+                                            (mac_cmac) and an estimate component,
+                                            a residual term and a despread lane of
+                                            che; seq at full size and wst at 16_4_2
+                                            stopped in detailed routing and global
+                                            placement, wgen, ing, post, link's tree
+                                            port and inv's elimination step exceed
+                                            the layout size, and the rest of mac and
+                                            che was not laid out (README, Layout)
 gate-level simulation of the whole netlist  ``make gate-sim`` passes with two or
                                             three units as gates at a time (seq,
                                             wst, wgen), because nkr_top synthesized

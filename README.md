@@ -241,36 +241,45 @@ module at full size. The cell counts below are those of the flow's synthesis
 | inv, one elimination step (inv_stage) | 103,475 | 91,788 | not laid out, too large |
 | che, one estimate component (che_est_comp) | 5,158 | | full size, finished (below) |
 | che, one residual term (che_resid_scale) | 8,437 | | full size, finished (below) |
-| che, one despread lane (che_dsp_lane) | 7,850 | | full size, not finished on this release |
+| che, one despread lane (che_dsp_lane) | 7,850 | | full size, finished (below) |
 | dl, gram, che, mac whole | | not measured | |
 
-Three layouts reached the finish stage on this release, each of one
+Four layouts reached the finish stage on this release, each of one
 replicated module at full size: one complex MAC of mac on the RTL of
-f75a86b, and one estimate component and one residual term of che on the
-RTL of 3681c88. Their
-figures are given below, as `syn/pnr_row.py` wrote them. The slack is that
-of the routed and extracted design with propagated clocks. The modules have
-no APB clock.
+f75a86b, and one estimate component, one residual term and one despread
+lane of che on the RTL of 3681c88. Their figures are given below, as
+`syn/pnr_row.py` wrote them. The slack is that of the routed and extracted
+design with propagated clocks. The modules have no APB clock.
 
 | unit | build | cells | area, um^2 | utilization | setup slack WC / BC, ps | hold slack WC / BC, ps | route DRC | unrouted nets | wall time | peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mac_cmac | 64_16_273 | 10,155 | 1,184 | 41 % | +509.5 / +1236.3 | +56.3 / +25.2 | 0 | 0 | 28 min | 3.2 GB | `make pnr PNR_UNIT=mac_cmac PNR_BUILD=64_16_273` |
 | che_est_comp | 64_16_273 | 5,516 | 647 | 41 % | +669.2 / +1331.1 | +18.5 / +14.4 | 0 | 0 | 13 min | 2.1 GB | `make pnr PNR_UNIT=che_est_comp PNR_BUILD=64_16_273` |
 | che_resid_scale | 64_16_273 | 8,937 | 1,076 | 41 % | +634.5 / +1312.8 | +39.4 / +14.3 | 0 | 0 | 21 min | 2.9 GB | `make pnr PNR_UNIT=che_resid_scale PNR_BUILD=64_16_273` |
+| che_dsp_lane | 64_16_273 | 8,188 | 975 | 41 % | +403.4 / +1202.7 | +27.3 / +8.6 | 0 | 0 | 18 min | 3.2 GB | `make pnr PNR_UNIT=che_dsp_lane PNR_BUILD=64_16_273` |
 
-In the same run the clock tree stage met setup by +523 ps and hold by 0.7 ps,
-and the hold repair and routing that followed left 25.2 ps of hold slack at
-BC. This layout covers one of the 256 copies (16 layers by 16 lanes) in the
-array of mac. The rest of mac, with its CSA trees, rounding and weight
-registers, is not laid out.
+In the layout of mac_cmac the clock tree stage met setup by +523 ps and hold
+by 0.7 ps, and the hold repair and routing that followed left 25.2 ps of
+hold slack at BC. This layout covers one of the 256 copies (16 layers by 16
+lanes) in the array of mac. The rest of mac, with its CSA trees, rounding
+and weight registers, is not laid out.
 
-The estimate component of che met setup by +675 ps after clock tree
-synthesis, where the hold repair inserted 11 buffers for 18 endpoints. It is
-one of the 64 copies in the estimate stage of che at 16 layers. The residual
-term met setup by +656 ps there, with 21 hold buffers for 14 endpoints, and
-is one of the 32 copies in the residual stage. The inputs of both enter
-their partial products directly, with the 150 ps register budget of
-`syn/nkr.sdc`, because che registers them before the stage.
+The three modules of che are given below with their copies in che at 16
+layers, the hold violations that the clock tree stage of each layout found
+and repaired, and its setup slack after that repair.
+
+| module | copies in che | endpoints with hold violations | hold buffers inserted | setup after clock tree, ps |
+| --- | --- | --- | --- | --- |
+| che_est_comp | 64 | 18 | 11 | +675 |
+| che_resid_scale | 32 | 14 | 21 | +656 |
+| che_dsp_lane | 16 | 5 | 6 | +409 |
+
+The inputs of every module enter its products directly, with the 150 ps
+register budget of `syn/nkr.sdc`, because che registers them before the
+stage. Note that the pilot word of the despread lanes is one register that
+drives all 16 lanes, so its fanout is not seen in the layout of one lane.
+The rest of che, with its accumulators, tables, control and RAMs, is not
+laid out.
 
 No other layout finished on this release. The layout of seq at full size was
 stopped by the machine's memory limit in detailed routing once, and was
