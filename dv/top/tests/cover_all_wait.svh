@@ -34,6 +34,12 @@
 int     all_wait_cycles [CHIPS];
 int     all_wait_four   [CHIPS];
 bit     all_wait_on = 1'b0;
+bit     all_wait_drop = 1'b0;
+
+// Gram drop on the child's upward line, which only the two-chip tree has
+if (CHIPS == 2) begin : g_all_wait_drop
+  always @(all_wait_drop) u_harness.g_link[1].g_child.u_up.drop_gram = all_wait_drop;
+end
 
 // The five requests of the store's c_all_wait cover point, read at the
 // bound checker of each chip
@@ -103,13 +109,13 @@ task automatic test_cover_all_wait();
   slot = env.pos_slot;
   tree_configure(sfn, slot);
   tree_schedule(slot, classes);
-  u_harness.g_link[1].g_child.u_up.drop_gram = 1'b1;
+  all_wait_drop = 1'b1;
   all_wait_on = 1'b1;
   t0 = u_harness.vchip[0].cycle;
   fork
     begin
       while (u_harness.vchip[0].cycle - t0 < longint'(drop_end)) @(negedge u_harness.clk);
-      u_harness.g_link[1].g_child.u_up.drop_gram = 1'b0;
+      all_wait_drop = 1'b0;
     end
   join_none
 
