@@ -750,7 +750,8 @@ zeros with MERGE_TO, and all 144 REs after it did.
 
 tree_quad_full runs four 64-antenna chips (256 antennas, 273 PRBs, pilot and
 11 data symbols in each of two slots) at CFG_BTO 983 cycles. On commit
-f75a86b it passed (``make accept``, 833 s of CPU time): every one of the
+b5a7208 it passed (``make accept``, 678 s of CPU time, and with the same
+figures and output digest on f75a86b): every one of the
 272 bundles was valid on every chip, every one of the 72,072 output REs was
 exact (output error -67.1 dB, SINR error 0.000 dB), no input was stalled and
 the RE latency was at most 304 cycles (618 ns) against 2.5 us. The bundles
