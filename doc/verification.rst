@@ -907,7 +907,32 @@ against 125 s for the whole wst build (``make mutants``). Leaving the header
 out instead made the seq build take 45 % more CPU time.
 
 Unit builds are compiled at -O0, because most unit tests run for seconds
-while their full-size builds compile for minutes. The link unit test and
+while their full-size builds compile for minutes. They also keep functions
+and tasks out of line (``-fno-inline-funcs``), because Verilator otherwise
+copies a testbench task into every place that calls it. In the che unit
+test these copies made up 67 of the 96 MB of C++, and the build took 185 s
+of CPU time inlined and 53 s out of line, with the same run time (17 s).
+Across the unit builds of ``make test`` the out-of-line builds took
+20 CPU minutes. Verilator warns (IMPURE) where such a function reads a
+variable outside its own scope, since a continuous assignment through it
+would not see that variable change. The testbench tasks and checker
+functions are called only from initial blocks, clocked blocks and clocked
+assertions, and a design function only reads its own static locals and
+constant tables, so ``dv/unit/build.vlt`` waives exactly these cases and
+any other fails the build. Verilator makes some forked branches of an
+out-of-line task private members that it calls from outside the class, so
+these builds compile with ``-fno-access-control``. The seq test forces a
+design register inside a task, which Verilator supports only inlined, so
+seq stays inlined. Out of line, the a16_l4_c1 top-level build compiled its
+testbench files in 21 s instead of 60 s, but its dl_overlap run took about
+10 % longer, so top-level builds stay inlined.
+
+A top-level build dispatches only the tests whose ``// builds:`` line names
+it, and reads every test file, since tests share tasks. Verilator drops the
+tasks that no dispatched test calls, which cut the testbench's C++ of
+a16_l4_c1 from 60 s to 16 s of CPU time and its Verilator step from 45 s
+to 38 s. A test run on a build that its header does not name fails with
+``no test named``. The link unit test and
 the design in the top-level builds stay at Verilator's -Os, because their
 runs take minutes. The top-level testbench's own files are compiled at
 -O0 (``dv/top/common/tb_compile.mk``), because every test ends up in one
@@ -920,24 +945,51 @@ design keeps -Os. With ``--output-split 100000`` (58 C++ files instead of 88)
 the same build took 430 s of CPU time against 342 s with Verilator's
 default, so the default is kept.
 
-The runs below moved from CI to the accept suite (``// accept:``), because
-they repeat the scenario of a CI run on another seed, which changes only the
-random draws and the APB clock. The CI run beside each still covers its
+The runs below moved from CI to the accept suite (``// accept:``). Most
+repeat the scenario of a CI run on another seed, which changes only the
+random draws and the APB clock. The others run a case that a CI run on
+another build still covers: the runs of the 128-antenna chip are checked
+against the same 128-antenna model as the two-chip tree of a64_l16_c2, and
+the Gram cuts of a16_l8_c4 are those of a16_l4_c4 with the cut in the
+packet's second link frame. The CI run beside each still covers its
 feature, and ``make test-<test>`` runs both. On a machine loaded about five
 times over its cores, the CI runs of accuracy, frame_wrap and corners took
-334 s, 182 s and 67 s of CPU time.
+334 s, 182 s and 67 s of CPU time, and in ``make ci`` of commit 810f9b1
+the runs of tree_order, tree_child_reset and tree_cut_gram on a16_l4_c4
+took 202 s, 187 s and 141 s each.
 
-============================  ============================
-accept run                    CI run of the feature
-============================  ============================
-accuracy/a64_l16_c1/2         accuracy/a64_l16_c1/1
-frame_wrap/a64_l16_c1/2       frame_wrap/a64_l16_c1/1
-corners/a64_l16_c1/2          corners/a64_l16_c1/1
-edge_bundles/a64_l16_c1/2     edge_bundles/a64_l16_c1/1
-bad_input/a64_l16_c1/2        bad_input/a64_l16_c1/1
-tree_drop/a16_l4_c4/2         tree_drop/a16_l4_c4/1
-tree_quad/a16_l4_c4/2         tree_quad/a16_l4_c4/1
-============================  ============================
+================================  =====================================================
+accept run                        CI run of the feature
+================================  =====================================================
+accuracy/a64_l16_c1/2             accuracy/a64_l16_c1/1
+frame_wrap/a64_l16_c1/2           frame_wrap/a64_l16_c1/1
+corners/a64_l16_c1/2              corners/a64_l16_c1/1
+edge_bundles/a64_l16_c1/2         edge_bundles/a64_l16_c1/1
+bad_input/a64_l16_c1/2            bad_input/a64_l16_c1/1
+backpressure/a64_l16_c1/2         backpressure/a64_l16_c1/1
+bundles_1prb/a64_l16_c1/2         bundles_1prb/a64_l16_c1/1
+gains_level/a64_l16_c1/2          gains_level/a64_l16_c1/1
+generations/a64_l16_c1/2          generations/a64_l16_c1/1
+k_not_multiple/a64_l16_c1/2       k_not_multiple/a64_l16_c1/1
+missed_bundle/a64_l16_c1/2        missed_bundle/a64_l16_c1/1
+reconfig/a64_l16_c1/2             reconfig/a64_l16_c1/1 and reconfig/a16_l4_c1/1, /2
+smoke/a64_l16_c1/2                smoke/a64_l16_c1/1
+twin_users/a64_l16_c1/2           twin_users/a64_l16_c1/1
+tree_identity/a128_l16_c1/1       tree_identity/a64_l16_c2/1
+tree_dl/a128_l16_c1/1             tree_dl/a64_l16_c2/1
+tree_drop/a16_l4_c4/2             tree_drop/a16_l4_c4/1
+tree_drop/a16_l4_c2/2             tree_drop/a16_l4_c2/1
+tree_quad/a16_l4_c4/2             tree_quad/a16_l4_c4/1
+tree_order/a16_l4_c4/2            tree_order/a16_l4_c4/1 (two of the four
+                                  permutations)
+tree_child_reset/a16_l4_c4/2      tree_child_reset/a16_l4_c2/1 (a leaf reset) and
+                                  tree_child_reset/a16_l4_c4/1 (the middle chip)
+tree_child_reset/a16_l4_c2/2      tree_child_reset/a16_l4_c2/1
+tree_crc/a16_l4_c4/2              tree_crc/a16_l4_c4/1 and tree_crc/a16_l4_c2/2 (the
+                                  other error interval)
+tree_cut_gram/a16_l4_c4/1         tree_cut_gram/a16_l8_c4/1 (the short cut)
+tree_cut_gram/a16_l4_c4/2         tree_cut_gram/a16_l8_c4/2 (the long cut)
+================================  =====================================================
 
 7.2 Coverage
 ------------

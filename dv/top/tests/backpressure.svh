@@ -3,6 +3,7 @@
 // ============================================================================
 // builds: a64_l16_c1
 // seeds: 1 2
+// accept: a64_l16_c1/2
 
 // Holds tready low for the given cycles, starting 80 REs into the symbol
 task automatic backpressure_stall(int cycles);

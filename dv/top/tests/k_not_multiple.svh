@@ -3,6 +3,7 @@
 // ============================================================================
 // builds: a64_l16_c1
 // seeds: 1 2
+// accept: a64_l16_c1/2
 
 task automatic test_k_not_multiple();
   localparam real NOISE_LIMIT_DB = 0.25;

@@ -3,6 +3,7 @@
 // ============================================================================
 // builds: a64_l16_c1
 // seeds: 1 2
+// accept: a64_l16_c1/2
 
 task automatic test_smoke();
   int classes[14] = '{CLASS_PILOT, CLASS_DATA, CLASS_DATA, CLASS_DATA, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};

@@ -3,6 +3,7 @@
 // ============================================================================
 // builds: a64_l16_c1
 // seeds: 1 2
+// accept: a64_l16_c1/2
 
 task automatic twin_users_check_flag(string what, int bit_index);
   if (!env.sb.flags_seen[bit_index]) begin
