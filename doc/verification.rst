@@ -982,6 +982,13 @@ tree_drop/a16_l4_c2/2             tree_drop/a16_l4_c2/1
 tree_quad/a16_l4_c4/2             tree_quad/a16_l4_c4/1
 tree_order/a16_l4_c4/2            tree_order/a16_l4_c4/1 (two of the four
                                   permutations)
+tree_order/a16_l4_c2/2            tree_order/a16_l4_c2/1
+tree_drop_data/a16_l4_c2/2        tree_drop_data/a16_l4_c2/1
+tree_pair/a16_l4_c2/2             tree_pair/a16_l4_c2/1
+tree_pair/a64_l16_c2/2            tree_pair/a64_l16_c2/1
+tree_dl_leakage/a16_l4_c4/1       tree_dl_leakage/a16_l4_c2/1
+tree_crc_slot/a16_l4_c4/1         tree_crc_slot/a16_l4_c2/1 (the leaf's frames
+                                  replayed across the slot boundary)
 tree_child_reset/a16_l4_c4/2      tree_child_reset/a16_l4_c2/1 (a leaf reset) and
                                   tree_child_reset/a16_l4_c4/1 (the middle chip)
 tree_child_reset/a16_l4_c2/2      tree_child_reset/a16_l4_c2/1

@@ -3,6 +3,7 @@
 // ============================================================================
 // builds: a16_l4_c2 a16_l4_c4
 // seeds: 1
+// accept: a16_l4_c4/1
 
 `ifndef TREE_DL_LEAKAGE_SVH
 `define TREE_DL_LEAKAGE_SVH
