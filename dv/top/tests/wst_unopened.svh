@@ -3,6 +3,7 @@
 // ============================================================================
 // builds: a64_l16_c1
 // seeds: 1 2
+// accept: a64_l16_c1/2
 
 `include "nkr_tb_dl.svh"
 `include "nkr_slot_steps.svh"
