@@ -84,6 +84,7 @@ task automatic test_cover_all_wait();
   int        drop_end = 34800;
   int        sfn, slot;
   longint    t0, last_valid;
+  int        seen;
   bit [31:0] dropped;
 
   tree_start("cover_all_wait", 3_000_000);
@@ -151,11 +152,13 @@ task automatic test_cover_all_wait();
     if (u_harness.vchip[0].ready_at[b] > last_valid) last_valid = u_harness.vchip[0].ready_at[b];
   env.note($sformatf("drop ended at cycle %0d of the slot, root bundles last valid at %0d, pilot B started at %0d",
                      drop_end, last_valid - t0, 2 * env.symbol_period));
+  seen = 0;
   for (int c = 0; c < CHIPS; c++) begin
     $display("FIGURES %s: chip %0d, %0d cycles with all five store requests, %0d with che and three",
              env.name, c, all_wait_cycles[c], all_wait_four[c]);
+    seen += all_wait_cycles[c];
   end
-  if (all_wait_cycles[0] + all_wait_cycles[1] == 0)
+  if (seen == 0)
     env.fail("no store saw che write while gram, wgen and the uplink load waited");
 
   // Held downlink released and compared
