@@ -977,8 +977,10 @@ default, so the default is kept.
 The runs below moved from CI to the accept suite (``// accept:``). Most
 repeat the scenario of a CI run on another seed, which changes only the
 random draws and the APB clock. The others run a case that a CI run on
-another build still covers: the runs of the 128-antenna chip are checked
-against the same 128-antenna model as the two-chip tree of a64_l16_c2, and
+another build still covers: the downlink run of the 128-antenna chip is
+checked against the same 128-antenna model as the two-chip tree of
+a64_l16_c2, the one-PRB rule runs of the 128-antenna chip repeat those of
+the 64-antenna chip with the rule's other figures, and
 the Gram cuts of a16_l8_c4 are those of a16_l4_c4 with the cut in the
 packet's second link frame. The CI run beside each still covers its
 feature, and ``make test-<test>`` runs both. On a machine loaded about five
@@ -987,45 +989,49 @@ times over its cores, the CI runs of accuracy, frame_wrap and corners took
 the runs of tree_order, tree_child_reset and tree_cut_gram on a16_l4_c4
 took 202 s, 187 s and 141 s each.
 
-================================  =====================================================
-accept run                        CI run of the feature
-================================  =====================================================
-accuracy/a64_l16_c1/2             accuracy/a64_l16_c1/1
-frame_wrap/a64_l16_c1/2           frame_wrap/a64_l16_c1/1
-corners/a64_l16_c1/2              corners/a64_l16_c1/1
-edge_bundles/a64_l16_c1/2         edge_bundles/a64_l16_c1/1
-bad_input/a64_l16_c1/2            bad_input/a64_l16_c1/1
-backpressure/a64_l16_c1/2         backpressure/a64_l16_c1/1
-bundles_1prb/a64_l16_c1/2         bundles_1prb/a64_l16_c1/1
-gains_level/a64_l16_c1/2          gains_level/a64_l16_c1/1
-generations/a64_l16_c1/2          generations/a64_l16_c1/1
-k_not_multiple/a64_l16_c1/2       k_not_multiple/a64_l16_c1/1
-missed_bundle/a64_l16_c1/2        missed_bundle/a64_l16_c1/1
-reconfig/a64_l16_c1/2             reconfig/a64_l16_c1/1 and reconfig/a16_l4_c1/1, /2
-smoke/a64_l16_c1/2                smoke/a64_l16_c1/1
-twin_users/a64_l16_c1/2           twin_users/a64_l16_c1/1
-tree_identity/a128_l16_c1/1       tree_identity/a64_l16_c2/1
-tree_dl/a128_l16_c1/1             tree_dl/a64_l16_c2/1
-tree_drop/a16_l4_c4/2             tree_drop/a16_l4_c4/1
-tree_drop/a16_l4_c2/2             tree_drop/a16_l4_c2/1
-tree_quad/a16_l4_c4/2             tree_quad/a16_l4_c4/1
-tree_order/a16_l4_c4/2            tree_order/a16_l4_c4/1 (two of the four
-                                  permutations)
-tree_order/a16_l4_c2/2            tree_order/a16_l4_c2/1
-tree_drop_data/a16_l4_c2/2        tree_drop_data/a16_l4_c2/1
-tree_pair/a16_l4_c2/2             tree_pair/a16_l4_c2/1
-tree_pair/a64_l16_c2/2            tree_pair/a64_l16_c2/1
-tree_dl_leakage/a16_l4_c4/1       tree_dl_leakage/a16_l4_c2/1
-tree_crc_slot/a16_l4_c4/1         tree_crc_slot/a16_l4_c2/1 (the leaf's frames
-                                  replayed across the slot boundary)
-tree_child_reset/a16_l4_c4/2      tree_child_reset/a16_l4_c2/1 (a leaf reset) and
-                                  tree_child_reset/a16_l4_c4/1 (the middle chip)
-tree_child_reset/a16_l4_c2/2      tree_child_reset/a16_l4_c2/1
-tree_crc/a16_l4_c4/2              tree_crc/a16_l4_c4/1 and tree_crc/a16_l4_c2/2 (the
-                                  other error interval)
-tree_cut_gram/a16_l4_c4/1         tree_cut_gram/a16_l8_c4/1 (the short cut)
-tree_cut_gram/a16_l4_c4/2         tree_cut_gram/a16_l8_c4/2 (the long cut)
-================================  =====================================================
+====================================  =====================================================
+accept run                            CI run of the feature
+====================================  =====================================================
+accuracy/a64_l16_c1/2                 accuracy/a64_l16_c1/1
+frame_wrap/a64_l16_c1/2               frame_wrap/a64_l16_c1/1
+corners/a64_l16_c1/2                  corners/a64_l16_c1/1
+edge_bundles/a64_l16_c1/2             edge_bundles/a64_l16_c1/1
+bad_input/a64_l16_c1/2                bad_input/a64_l16_c1/1
+backpressure/a64_l16_c1/2             backpressure/a64_l16_c1/1
+bundles_1prb/a64_l16_c1/2             bundles_1prb/a64_l16_c1/1
+gains_level/a64_l16_c1/2              gains_level/a64_l16_c1/1
+generations/a64_l16_c1/2              generations/a64_l16_c1/1
+k_not_multiple/a64_l16_c1/2           k_not_multiple/a64_l16_c1/1
+missed_bundle/a64_l16_c1/2            missed_bundle/a64_l16_c1/1
+reconfig/a64_l16_c1/2                 reconfig/a64_l16_c1/1 and reconfig/a16_l4_c1/1, /2
+smoke/a64_l16_c1/2                    smoke/a64_l16_c1/1
+twin_users/a64_l16_c1/2               twin_users/a64_l16_c1/1
+wst_unopened/a64_l16_c1/2             wst_unopened/a64_l16_c1/1
+bundles_1prb_inside/a128_l16_c1/1     bundles_1prb_inside/a64_l16_c1/1 and
+                                      tree_identity/a128_l16_c1/1 (the 128-antenna
+                                      build)
+bundles_1prb_outside/a128_l16_c1/1    bundles_1prb_outside/a64_l16_c1/1
+tree_dl/a128_l16_c1/1                 tree_dl/a64_l16_c2/1
+tree_drop/a16_l4_c4/2                 tree_drop/a16_l4_c4/1
+tree_drop/a16_l4_c2/2                 tree_drop/a16_l4_c2/1
+tree_quad/a16_l4_c4/2                 tree_quad/a16_l4_c4/1
+tree_order/a16_l4_c4/2                tree_order/a16_l4_c4/1 (two of the four
+                                      permutations)
+tree_order/a16_l4_c2/2                tree_order/a16_l4_c2/1
+tree_drop_data/a16_l4_c2/2            tree_drop_data/a16_l4_c2/1
+tree_pair/a16_l4_c2/2                 tree_pair/a16_l4_c2/1
+tree_pair/a64_l16_c2/2                tree_pair/a64_l16_c2/1
+tree_dl_leakage/a16_l4_c4/1           tree_dl_leakage/a16_l4_c2/1
+tree_crc_slot/a16_l4_c4/1             tree_crc_slot/a16_l4_c2/1 (the leaf's frames
+                                      replayed across the slot boundary)
+tree_child_reset/a16_l4_c4/2          tree_child_reset/a16_l4_c2/1 (a leaf reset) and
+                                      tree_child_reset/a16_l4_c4/1 (the middle chip)
+tree_child_reset/a16_l4_c2/2          tree_child_reset/a16_l4_c2/1
+tree_crc/a16_l4_c4/2                  tree_crc/a16_l4_c4/1 and tree_crc/a16_l4_c2/2 (the
+                                      other error interval)
+tree_cut_gram/a16_l4_c4/1             tree_cut_gram/a16_l8_c4/1 (the short cut)
+tree_cut_gram/a16_l4_c4/2             tree_cut_gram/a16_l8_c4/2 (the long cut)
+====================================  =====================================================
 
 7.2 Coverage
 ------------

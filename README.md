@@ -129,7 +129,7 @@ requirements.
 | four 64-antenna chips over 273 PRBs, two slots at CFG_BTO 983, weights ready per chip timed at the store's valid write (root, middle, middle, deepest leaf), RE latency | 768, 864, 865 and 958 cycles (1.95 us on the deepest leaf) over all 272 bundles, every bundle valid, 304 cycles (618 ns), all 72,072 outputs bit-exact | 2 us, 2.5 us | `make accept` (tree_quad_full, on b5a7208 and on f75a86b) |
 | four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 714 cycles (1.45 us), 506 cycles (1.03 us), outputs bit-exact | reported | `make test-tree_crc` |
 | sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, all 27 points | worst error -58.7 dB, SINR error 0.019 dB, weights 951 cycles timed exactly at a64_l16_c4 (other points by a poll, up to 894), latency 64 cycles on one chip, 185 on two and 304 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
-| 136 one-PRB bundles at the reset value of CFG_BTO (32,768 cycles), last bundle ready | 5,575 cycles on a 64-antenna chip, 9,238 on a 128-antenna chip, 5,719 on two 64-antenna chips, every bundle valid and every RE exact | every bundle valid | `make accept` (bundles_1prb_full, RTL f75a86b) |
+| 136 one-PRB bundles at the reset value of CFG_BTO (32,768 cycles), last bundle ready | 5,575 cycles on a 64-antenna chip, 9,238 on a 128-antenna chip, 5,719 on two 64-antenna chips, every bundle valid and every RE exact | every bundle valid | `make accept` (bundles_1prb_full, on bdc4418 and on f75a86b) |
 | two 64-antenna chips against one 128-antenna chip | equal digests of every output bit, both bit-exact to the model | bit identity | `make test-tree_identity` |
 | MMSE near-singularity at the reset threshold 64.0 sigma^2, identical-user bundles flagged and use case 1 bundles flagged falsely | 9,840 of 9,840 and 0 of 9,864 | every identical-user bundle | `nkr_model_check mmth` (doc/verification.rst, section 3) |
 | tree port, detector frames at five REs a 16-beat frame over a 49-cycle hop | 0.800 beats a cycle taken, no credit stall | line rate | `make test-link` |
@@ -148,8 +148,8 @@ The accept runs accuracy_full, reconfig_full, dl_leakage_full and
 tree_dl_leakage_full were run on the previous release's RTL and not again.
 tree_quad_full was run to its end on commit f75a86b and again on b5a7208,
 which holds the gram merge change of this release, with the same figures and
-output digest. bundles_1prb_full was run on f75a86b, and on two 64-antenna
-chips also on b5a7208, with the same figures. The
+output digest. bundles_1prb_full was run on f75a86b and again on bdc4418,
+with the same figures and output digests. The
 a64_l16_c4 point of tree_sweep was run before the replicated arithmetic was
 moved into modules of its own, and uc1_full was not run to its end on this
 release. Weight-ready times are taken by a bound monitor at the metadata
