@@ -1012,13 +1012,18 @@ bundles_1prb_inside/a128_l16_c1/1     bundles_1prb_inside/a64_l16_c1/1 and
                                       build)
 bundles_1prb_outside/a128_l16_c1/1    bundles_1prb_outside/a64_l16_c1/1
 tree_dl/a128_l16_c1/1                 tree_dl/a64_l16_c2/1
-tree_drop/a16_l4_c4/2                 tree_drop/a16_l4_c4/1
+tree_drop/a16_l4_c4/1, /2             tree_drop/a16_l4_c2/1 (the deepest leaf of two
+                                      chips)
 tree_drop/a16_l4_c2/2                 tree_drop/a16_l4_c2/1
 tree_quad/a16_l4_c4/2                 tree_quad/a16_l4_c4/1
 tree_order/a16_l4_c4/2                tree_order/a16_l4_c4/1 (two of the four
                                       permutations)
 tree_order/a16_l4_c2/2                tree_order/a16_l4_c2/1
 tree_drop_data/a16_l4_c2/2            tree_drop_data/a16_l4_c2/1
+tree_drop_data/a16_l4_c4/2            tree_drop_data/a16_l4_c4/1
+tree_stale_epoch/a16_l4_c4/1          tree_stale_epoch/a16_l4_c2/1
+sweep/a16_l4_c4/1                     tree_quad/a16_l4_c4/1 (the same point)
+sweep/a64_l16_c2/1                    tree_pair/a64_l16_c2/1 (the same point)
 tree_pair/a16_l4_c2/2                 tree_pair/a16_l4_c2/1
 tree_pair/a64_l16_c2/2                tree_pair/a64_l16_c2/1
 tree_dl_leakage/a16_l4_c4/1           tree_dl_leakage/a16_l4_c2/1

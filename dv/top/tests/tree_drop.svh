@@ -3,7 +3,7 @@
 // ============================================================================
 // builds: a16_l4_c2 a16_l4_c4
 // seeds: 1 2
-// accept: a16_l4_c4/2 a16_l4_c2/2
+// accept: a16_l4_c4/1 a16_l4_c4/2 a16_l4_c2/2
 
 `include "nkr_tb_tree.svh"
 `include "nkr_slot_steps.svh"
