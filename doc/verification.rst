@@ -912,8 +912,7 @@ and tasks out of line (``-fno-inline-funcs``), because Verilator otherwise
 copies a testbench task into every place that calls it. In the che unit
 test these copies made up 67 of the 96 MB of C++, and the build took 185 s
 of CPU time inlined and 53 s out of line, with the same run time (17 s).
-Across the unit builds of ``make test`` the out-of-line builds took
-20 CPU minutes. Verilator warns (IMPURE) where such a function reads a
+Verilator warns (IMPURE) where such a function reads a
 variable outside its own scope, since a continuous assignment through it
 would not see that variable change. The testbench tasks and checker
 functions are called only from initial blocks, clocked blocks and clocked
@@ -921,9 +920,13 @@ assertions, and a design function only reads its own static locals and
 constant tables, so ``dv/unit/build.vlt`` waives exactly these cases and
 any other fails the build. Verilator makes some forked branches of an
 out-of-line task private members that it calls from outside the class, so
-these builds compile with ``-fno-access-control``. The seq test forces a
-design register inside a task, which Verilator supports only inlined, so
-seq stays inlined. Out of line, the a16_l4_c1 top-level build compiled its
+these builds compile with ``-fno-access-control``. Only the units whose runs
+print the same lines inlined and out of line are built out of line (che,
+common, dl, gram, ing, inv, mac and post). The seq test forces a design
+register inside a task, which Verilator supports only inlined. Out of line,
+the wst test failed and the link and wgen tests drew other stimulus, because
+their clocked tasks share state whose order Verilator sees only inlined, so
+these four stay inlined. Out of line, the a16_l4_c1 top-level build compiled its
 testbench files in 21 s instead of 60 s, but its dl_overlap run took about
 10 % longer, so top-level builds stay inlined.
 
@@ -1130,3 +1133,53 @@ proof uses shorter timers.
 ``make model`` checks the Murphi models of the tree port and the weight
 store (tree port document, section 10) with a limit of 300 s a run, outside
 CI. Each run prints its states and time.
+
+7.4 CPU time
+------------
+
+CI must finish ``.ci/run`` within 120 minutes on a machine of two cores,
+so the CPU time of ``make ci`` over two, plus its longest job, must stay
+near 100 minutes. The table below gives the CPU minutes of each part of a
+``make -k -j6 ci`` on a clean build folder at commit 2d201dc, on this
+8-core machine while other jobs kept its load between 11 and 19
+(``dv/bin/ci_costs`` and the shell's ``times``).
+
+==========================  ===========  ==========  ====================
+part                        build (min)  runs (min)  runs
+==========================  ===========  ==========  ====================
+a64_l16_c1                  6.4          23.1        34
+a64_l16_c2                  10.6         5.0         4
+a32_l8_c2                   6.9          0.7         1
+a16_l4_c4                   9.2          20.6        10
+a16_l4_c1 (coverage)        4.7          9.5         16
+a16_l4_c2 (coverage)        8.0          17.1        14
+a16_l8_c4 (coverage)        14.2         12.3        3
+unit tests                  20.9         4.5         20 builds, 52 runs
+mutants                     7.6          4.3         30 builds, 35 runs
+other targets               10.9
+total                       196.4
+==========================  ===========  ==========  ====================
+
+The other targets are lint, elab, formal-ci, the NumPy check and the
+coverage merge. The run took 3,878 s of wall-clock time.
+
+In that run ``make test`` gave 134 passed and 1 listed failure
+(cover_dn_stall), ``make mutants`` killed 28 of 30 (M11 and M28 waived),
+``make coverage`` passed with the listed cover points of wst, wgen and dl
+missed and those of inv reached (XPASS), and lint, elab and formal-ci
+passed. Its unit builds had link and wgen out of line. Their
+inlined builds, as committed, took 150 s and 357 s against 115 s and
+242 s, which puts ``make ci`` at about 199 CPU minutes. The longest jobs
+were the formal-ci proof of the weight store (365 s) and the
+tree_cut_gram runs on a16_l8_c4 (278 s), so two cores would take about
+106 minutes, within the 120-minute limit but above the 100-minute aim.
+
+The same target at commit 810f9b1 on the same machine under a higher load
+ran eight top-level builds in 72 CPU minutes, against 60 for the seven
+above, and its 20 unit builds in 40 (its mutants built without ccache,
+which was not installed then, and it was stopped before its last runs). The
+remaining time is mostly the top-level runs, 88 CPU minutes, of which the
+two- and four-chip builds of 16 antennas take 50. The next saving would
+come from the testbench choosing the chips and layers in use at run time,
+so that one coverage build of a16_l8_c4 runs the tests of a16_l4_c2 and
+a16_l4_c4 as well, and from shorter tree tests.

@@ -97,18 +97,14 @@ for synthesis.
 CI runs `.ci/run`, which installs its Debian packages and runs `make ci`,
 which makes `lint`, `test`, `elab`, `mutants`, `coverage` and `formal-ci` in
 one make. The CI runs of the coverage builds (a16_l4_c1, a16_l4_c2 and
-a16_l8_c4) run once, on instrumented builds, for both test and coverage. A
-run of `.ci/run` on a clean clone of commit e4eae65 with an empty HOME, on
-this 8-core machine while layouts and syntheses ran beside it (a load of 17
-to 28), took 6,804 s and 399 CPU minutes, against the half-hour aim. In it
-`make test` gave 158 passed, 0 failed and 1 listed failure (cover_dn_stall),
-lint, elab and formal-ci passed, and `make mutants` killed 28 of 30 (M11 and
-M28 waived). `make coverage` put every unit's lines and branches at 90 % or
-more and failed only because the listed run cover_dn_stall, which then
-stopped at an inverter assertion, wrote no coverage data. That stop was the
-inverter deadlock fixed in a later commit, after which the test runs to its
-end and writes its data. The builds took 208 of the CPU minutes and the runs
-176.
+a16_l8_c4) run once, on instrumented builds, for both test and coverage.
+`make -k -j6 ci` on a clean build folder took 196 CPU minutes at commit
+2d201dc (about 199 with the link and wgen unit tests inlined since), so
+on two cores CI takes about 106 minutes including its longest job, within
+the 120-minute limit but above the 100-minute aim (verification document,
+section 7.4). In it `make test` gave 134 passed and 1 listed failure
+(cover_dn_stall), `make mutants` killed 28 of 30 (M11 and M28 waived), and
+lint, elab, coverage and formal-ci passed.
 
 ## Measured results
 
