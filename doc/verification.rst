@@ -193,9 +193,10 @@ Each top-level test is one file ``dv/top/tests/<test>.svh`` holding the task
 ``<build>/<seed>`` on an optional ``// accept:`` line run in the accept
 suite instead. A build is named by its antennas, layers and chips
 (``a64_l16_c1``) and always has 273 PRBs. The testbench ``tb_top`` is built
-once for each build named by any test, with ``rtl/nkr.f`` and
-``dv/top/common/tb.f`` and a list of every test that is generated in the
-build folder. A run selects its test with ``+test=<test>``
+once for each build named by any test, with ``rtl/nkr.f``,
+``dv/top/common/tb.f`` and every test file, and a list generated in the
+build folder dispatches the tests whose ``// builds:`` line names that
+build. A run selects its test with ``+test=<test>``
 and its seed with ``+seed=<n>``. A unit test is built from
 ``dv/unit/<unit>/`` once for each line of its ``vflags.txt``.
 
