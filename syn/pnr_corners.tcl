@@ -19,6 +19,14 @@ set report [open $::env(REPORTS_DIR)/6_corners.txt w]
 # ----------------------------------------------------------------------------
 # Slack by corner
 # ----------------------------------------------------------------------------
+# A unit with the APB clock has a path group for each clock. Every clock
+# must have a timed path at every corner, or its slack would be missing
+# from the worst figure without notice.
+set clocks {}
+foreach clock [all_clocks] {
+  lappend clocks [get_name $clock]
+}
+
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     # One path a path group, so the worst is the least of them
@@ -27,10 +35,25 @@ foreach corner $::env(CORNERS) {
       error "no timed $check path at corner $corner"
     }
     set slack [get_property [lindex $paths 0] slack]
+    array unset clock_slack
     foreach path $paths {
       set slack [expr {min($slack, [get_property $path slack])}]
+      set clock [get_property $path endpoint_clock]
+      if {$clock ne ""} {
+        set name [get_name $clock]
+        set value [get_property $path slack]
+        if {![info exists clock_slack($name)] || $value < $clock_slack($name)} {
+          set clock_slack($name) $value
+        }
+      }
     }
     puts $report [format "%-6s %-3s %10.1f" $check $corner $slack]
+    foreach name $clocks {
+      if {![info exists clock_slack($name)]} {
+        error "no timed $check path of clock $name at corner $corner"
+      }
+      puts $report [format "%-6s %-3s %10.1f %s" $check $corner $clock_slack($name) $name]
+    }
   }
 }
 

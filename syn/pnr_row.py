@@ -11,7 +11,8 @@ Usage:
 
 The first form prints one Markdown row of a finished layout. It reads the
 flow's metrics (LOG_DIR/6_report.json and 5_2_route.json), the corner report
-of pnr_corners.tcl (REPORT_DIR/6_corners.txt) and the output of
+of pnr_corners.tcl (REPORT_DIR/6_corners.txt, the worst slack and that of
+each clock, of which the row gives the worst) and the output of
 /usr/bin/time -v, in several files joined by commas where a layout was
 resumed. The second prints the cell count after synthesis, and the
 third prints every row kept in PNR_DIR. A missing file, metric or line stops
@@ -69,11 +70,14 @@ def pick(metrics, name, source):
 
 def corner_slacks(path):
     slacks = {}
+    clocks = {}
     unrouted = None
     for line in read_text(path).splitlines():
         words = line.split()
         if len(words) == 3 and words[0] in ("setup", "hold"):
             slacks[(words[0], words[1])] = float(words[2])
+        elif len(words) == 4 and words[0] in ("setup", "hold"):
+            clocks.setdefault(words[3], {})[(words[0], words[1])] = float(words[2])
         elif len(words) == 2 and words[0] == "unrouted":
             unrouted = int(words[1])
         elif words:
@@ -82,6 +86,13 @@ def corner_slacks(path):
         for corner in CORNERS:
             if (check, corner) not in slacks:
                 fail("no %s slack at %s in %s" % (check, corner, path))
+    for clock, figures in sorted(clocks.items()):
+        for check in ("setup", "hold"):
+            for corner in CORNERS:
+                if (check, corner) not in figures:
+                    fail("no %s slack of clock %s at %s in %s" % (check, clock, corner, path))
+                if figures[(check, corner)] < slacks[(check, corner)]:
+                    fail("%s slack of clock %s at %s in %s is below the worst" % (check, clock, corner, path))
     if unrouted is None:
         fail("no unrouted net count in %s" % path)
     return slacks, unrouted
