@@ -370,7 +370,7 @@ $(SYNTH_DIR)/rows/%: $(FILELIST) flow_home FORCE
 # build PNR_BUILD (antennas_layers_prbs). A unit too large for one run is laid
 # out at the smallest legal build, 16_4_2, and a unit that keeps 16 lanes at
 # every build by its largest replicated module. One layout of about 25,000
-# cells takes about an hour and 7 GB.
+# cells takes an hour or more and up to 9 GB in detailed routing.
 PNR_UNIT   ?= seq
 PNR_BUILD  ?= 64_16_273
 PNR_CORES  ?= 3

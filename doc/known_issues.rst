@@ -30,12 +30,17 @@ make pnr                                    four layouts finished on this releas
                                             route DRC, a complex MAC of mac
                                             (mac_cmac) and an estimate component,
                                             a residual term and a despread lane of
-                                            che; seq at full size and wst at 16_4_2
-                                            stopped in detailed routing and global
+                                            che; seq at full size had not finished
+                                            detailed routing (8.9 GB) and a complex
+                                            MAC of gram (gram_cmac) was stopped in
+                                            it to stay within 8 GB, both with no
+                                            negative slack after global routing;
+                                            wst at 16_4_2 stopped in global
                                             placement, wgen, ing, post, link's tree
                                             port and inv's elimination step exceed
-                                            the layout size, and the rest of mac and
-                                            che was not laid out (README, Layout)
+                                            the layout size, and the rest of mac,
+                                            gram and che was not laid out (README,
+                                            Layout)
 gate-level simulation of the whole netlist  ``make gate-sim`` passes with two or
                                             three units as gates at a time (seq,
                                             wst, wgen), because nkr_top synthesized

@@ -230,9 +230,10 @@ module at full size. The cell counts below are those of the flow's synthesis
 
 | unit or module | cells at full size | cells at 16_4_2 | what is laid out |
 | --- | --- | --- | --- |
-| seq | 25,241 | 14,818 | full size; stopped in detailed routing (below) |
+| seq | 25,241 | 14,818 | full size; in detailed routing (below) |
 | wst | 147,241 (`make synth-wst`, which keeps no module) | 33,610 | 16_4_2; stopped in global placement |
 | mac, one complex MAC (mac_cmac) | 9,593 | | full size, finished (below) |
+| gram, one complex MAC (gram_cmac) | 10,740 | | full size; stopped in detailed routing (below) |
 | wgen | 135,438 | 57,731 | not laid out, too large at the smallest build |
 | ing | 109,946 | 107,858 | not laid out, keeps 16 lanes and has no lane module |
 | post | 262,425 | 138,068 | not laid out, no replicated module |
@@ -280,11 +281,37 @@ drives all 16 lanes, so its fanout is not seen in the layout of one lane.
 The rest of che, with its accumulators, tables, control and RAMs, is not
 laid out.
 
-No other layout finished on this release. The layout of seq at full size was
-stopped by the machine's memory limit in detailed routing once, and was
-ended at 40 % of its first routing iteration with 1,393 violations when the
-session's processes ended. The last finished layout of seq is on an older
-RTL (24,333 cells, +118 ps setup, +2.9 ps hold, no route DRC, `make pnr`).
+No other layout finished on this release. Two more were run on the RTL of
+4c09dca with two routing threads each, seq at full size and one complex MAC
+of gram (gram_cmac, one of the 120 off-diagonal entries of the 16-layer
+Gram array). Both passed clock tree synthesis and global routing with no
+negative slack, as given below from the flow's metrics, the worst over both
+corners with estimated parasitics.
+
+| layout | stage | cells | setup slack, ps | hold slack, ps | hold repair |
+| --- | --- | --- | --- | --- | --- |
+| seq | clock tree | 34,187 | +135.8 | +0.0 | 2,788 endpoints, 4,036 buffers |
+| seq | global route | 34,187 | +120.3 | +13.6 | none needed |
+| gram_cmac | clock tree | 11,157 | +342.8 | +0.5 | 55 endpoints, 11 buffers |
+| gram_cmac | global route | 11,157 | +294.8 | +15.7 | none needed |
+
+The detailed routing of seq (`make pnr PNR_UNIT=seq PNR_BUILD=64_16_273
+PNR_CORES=2`) had not finished on this release. It left 7,468 violations
+after its first iteration, fell to 3,955 at 60 % of the second and took
+8.9 GB. The layout of gram_cmac was stopped at 90 % of its second routing
+iteration (370 violations) to keep the two runs within 8 GB together, and
+its routing was not resumed. Earlier layouts of seq were stopped by the
+machine's memory limit in detailed routing, and the last finished one is on
+an older RTL (24,333 cells, +118 ps setup, +2.9 ps hold, no route DRC,
+`make pnr`). Note that the outputs of gram_cmac leave through the
+accumulator add with the 150 ps register budget, which is optimistic
+(Known Issues).
+
+seq is the only unit with the APB clock. `syn/pnr_corners.tcl` reports the
+worst slack of each clock at each corner beside the worst of all, and stops
+if a clock has no timed path, so the row of a finished seq layout covers
+both `clk` and `pclk`. At the clock tree stage of seq the flow timed `pclk`
+with an fmax of 121.9 MHz against its 100 MHz.
 
 ## Gate-level checks
 
