@@ -24,22 +24,20 @@ make synth on the full design               seq, ing, dl, wst and link have
                                             count; che, inv, gram and mac were not
                                             synthesized on this release (README,
                                             Synthesis)
-make pnr                                    four layouts finished on this release,
-                                            each of one replicated module at full
-                                            size with no negative slack and no
-                                            route DRC, a complex MAC of mac
-                                            (mac_cmac) and an estimate component,
-                                            a residual term and a despread lane of
-                                            che; seq at full size had not finished
-                                            detailed routing (8.9 GB) and a complex
-                                            MAC of gram (gram_cmac) was stopped in
-                                            it to stay within 8 GB, both with no
-                                            negative slack after global routing;
-                                            wst at 16_4_2 stopped in global
-                                            placement, wgen, ing, post, link's tree
-                                            port and inv's elimination step exceed
-                                            the layout size, and the rest of mac,
-                                            gram and che was not laid out (README,
+make pnr                                    five layouts finished on this release
+                                            with no negative slack and no route DRC,
+                                            seq whole at full size, a complex MAC
+                                            of mac (mac_cmac) and an estimate
+                                            component, a residual term and a
+                                            despread lane of che; a complex MAC of
+                                            gram (gram_cmac) had not finished
+                                            detailed routing, with no negative
+                                            slack after global routing; wst at
+                                            16_4_2 stopped in global placement,
+                                            wgen, ing, post, link's tree port and
+                                            inv's elimination step exceed the
+                                            layout size, and the rest of mac, gram
+                                            and che was not laid out (README,
                                             Layout)
 gate-level simulation of the whole netlist  ``make gate-sim`` passes with two or
                                             three units as gates at a time (seq,

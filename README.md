@@ -230,10 +230,10 @@ module at full size. The cell counts below are those of the flow's synthesis
 
 | unit or module | cells at full size | cells at 16_4_2 | what is laid out |
 | --- | --- | --- | --- |
-| seq | 25,241 | 14,818 | full size; in detailed routing (below) |
+| seq | 25,241 | 14,818 | full size, finished (below) |
 | wst | 147,241 (`make synth-wst`, which keeps no module) | 33,610 | 16_4_2; stopped in global placement |
 | mac, one complex MAC (mac_cmac) | 9,593 | | full size, finished (below) |
-| gram, one complex MAC (gram_cmac) | 10,740 | | full size; stopped in detailed routing (below) |
+| gram, one complex MAC (gram_cmac) | 10,740 | | full size; in detailed routing (below) |
 | wgen | 135,438 | 57,731 | not laid out, too large at the smallest build |
 | ing | 109,946 | 107,858 | not laid out, keeps 16 lanes and has no lane module |
 | post | 262,425 | 138,068 | not laid out, no replicated module |
@@ -244,12 +244,12 @@ module at full size. The cell counts below are those of the flow's synthesis
 | che, one despread lane (che_dsp_lane) | 7,850 | | full size, finished (below) |
 | dl, gram, che, mac whole | | not measured | |
 
-Four layouts reached the finish stage on this release, each of one
-replicated module at full size: one complex MAC of mac on the RTL of
-f75a86b, and one estimate component, one residual term and one despread
-lane of che on the RTL of 3681c88. Their figures are given below, as
-`syn/pnr_row.py` wrote them. The slack is that of the routed and extracted
-design with propagated clocks. The modules have no APB clock.
+Five layouts reached the finish stage on this release: one complex MAC of
+mac on the RTL of f75a86b, one estimate component, one residual term and
+one despread lane of che on the RTL of 3681c88, and seq whole at full size
+on the RTL of 4c09dca. Their figures are given below, as `syn/pnr_row.py`
+wrote them. The slack is that of the routed and extracted design with
+propagated clocks, the worst over both clocks where the unit has two.
 
 | unit | build | cells | area, um^2 | utilization | setup slack WC / BC, ps | hold slack WC / BC, ps | route DRC | unrouted nets | wall time | peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -257,6 +257,7 @@ design with propagated clocks. The modules have no APB clock.
 | che_est_comp | 64_16_273 | 5,516 | 647 | 41 % | +669.2 / +1331.1 | +18.5 / +14.4 | 0 | 0 | 13 min | 2.1 GB | `make pnr PNR_UNIT=che_est_comp PNR_BUILD=64_16_273` |
 | che_resid_scale | 64_16_273 | 8,937 | 1,076 | 41 % | +634.5 / +1312.8 | +39.4 / +14.3 | 0 | 0 | 21 min | 2.9 GB | `make pnr PNR_UNIT=che_resid_scale PNR_BUILD=64_16_273` |
 | che_dsp_lane | 64_16_273 | 8,188 | 975 | 41 % | +403.4 / +1202.7 | +27.3 / +8.6 | 0 | 0 | 18 min | 3.2 GB | `make pnr PNR_UNIT=che_dsp_lane PNR_BUILD=64_16_273` |
+| seq | 64_16_273 | 34,187 | 4,035 | 47 % | +141.8 / +505.0 | +65.7 / +5.0 | 0 | 0 | 82 min | 8.8 GB | `make pnr PNR_UNIT=seq PNR_BUILD=64_16_273` |
 
 In the layout of mac_cmac the clock tree stage met setup by +523 ps and hold
 by 0.7 ps, and the hold repair and routing that followed left 25.2 ps of
@@ -281,37 +282,33 @@ drives all 16 lanes, so its fanout is not seen in the layout of one lane.
 The rest of che, with its accumulators, tables, control and RAMs, is not
 laid out.
 
-No other layout finished on this release. Two more were run on the RTL of
-4c09dca with two routing threads each, seq at full size and one complex MAC
-of gram (gram_cmac, one of the 120 off-diagonal entries of the 16-layer
-Gram array). Both passed clock tree synthesis and global routing with no
-negative slack, as given below from the flow's metrics, the worst over both
-corners with estimated parasitics.
-
-| layout | stage | cells | setup slack, ps | hold slack, ps | hold repair |
-| --- | --- | --- | --- | --- | --- |
-| seq | clock tree | 34,187 | +135.8 | +0.0 | 2,788 endpoints, 4,036 buffers |
-| seq | global route | 34,187 | +120.3 | +13.6 | none needed |
-| gram_cmac | clock tree | 11,157 | +342.8 | +0.5 | 55 endpoints, 11 buffers |
-| gram_cmac | global route | 11,157 | +294.8 | +15.7 | none needed |
-
-The detailed routing of seq (`make pnr PNR_UNIT=seq PNR_BUILD=64_16_273
-PNR_CORES=2`) had not finished on this release. It left 7,468 violations
-after its first iteration, fell to 3,955 at 60 % of the second and took
-8.9 GB. The layout of gram_cmac was stopped at 90 % of its second routing
-iteration (370 violations) to keep the two runs within 8 GB together, and
-its routing was not resumed. Earlier layouts of seq were stopped by the
-machine's memory limit in detailed routing, and the last finished one is on
-an older RTL (24,333 cells, +118 ps setup, +2.9 ps hold, no route DRC,
-`make pnr`). Note that the outputs of gram_cmac leave through the
-accumulator add with the 150 ps register budget, which is optimistic
-(Known Issues).
-
 seq is the only unit with the APB clock. `syn/pnr_corners.tcl` reports the
 worst slack of each clock at each corner beside the worst of all, and stops
-if a clock has no timed path, so the row of a finished seq layout covers
-both `clk` and `pclk`. At the clock tree stage of seq the flow timed `pclk`
-with an fmax of 121.9 MHz against its 100 MHz.
+if a clock has no timed path. The corner report of seq is given below.
+
+| clock | setup WC, ps | setup BC, ps | hold WC, ps | hold BC, ps |
+| --- | --- | --- | --- | --- |
+| clk | +141.8 | +505.0 | +67.5 | +30.5 |
+| pclk | +1789.1 | +1905.2 | +65.7 | +5.0 |
+
+The layout of seq was run with two routing threads
+(`make pnr PNR_UNIT=seq PNR_BUILD=64_16_273 PNR_CORES=2`) on a machine
+loaded about twice over its cores. Its clock tree stage found 2,788
+endpoints with hold violations and inserted 4,036 hold buffers, which make
+most of the growth from 25,241 cells after synthesis to 34,187. Detailed
+routing peaked at 8.8 GB. The last finished layout of seq before this one
+was on an older RTL (24,333 cells, +118 ps setup, +2.9 ps hold).
+
+One complex MAC of gram (gram_cmac, one of the 120 off-diagonal entries of
+the 16-layer Gram array) was laid out on the same RTL and had not finished
+on this release. It passed clock tree synthesis with +342.8 ps setup after
+inserting 11 hold buffers at 55 endpoints, and global routing with
++294.8 ps setup and +15.7 ps hold (the flow's metrics, the worst over both
+corners with estimated parasitics). Its detailed routing was stopped once,
+to keep the two runs within 8 GB together, and was resumed from the global
+route after seq finished. Note that its outputs leave through the
+accumulator add with the 150 ps register budget, which is optimistic
+(Known Issues).
 
 ## Gate-level checks
 
