@@ -294,9 +294,9 @@ if a clock has no timed path. The corner report of seq is given below.
 The layout of seq was run with two routing threads
 (`make pnr PNR_UNIT=seq PNR_BUILD=64_16_273 PNR_CORES=2`) on a machine
 loaded about twice over its cores. Its clock tree stage found 2,788
-endpoints with hold violations and inserted 4,036 hold buffers, which make
-most of the growth from 25,241 cells after synthesis to 34,187. Detailed
-routing peaked at 8.8 GB. The last finished layout of seq before this one
+endpoints with hold violations and inserted 4,036 hold buffers, and the
+cell count grew from 29,716 after placement to 34,187 in that stage.
+Detailed routing peaked at 8.8 GB. The last finished layout of seq before this one
 was on an older RTL (24,333 cells, +118 ps setup, +2.9 ps hold).
 
 One complex MAC of gram (gram_cmac, one of the 120 off-diagonal entries of
