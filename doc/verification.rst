@@ -1028,6 +1028,15 @@ tree_drop_data/a16_l4_c4/2            tree_drop_data/a16_l4_c4/1
 tree_stale_epoch/a16_l4_c4/1          tree_stale_epoch/a16_l4_c2/1
 sweep/a16_l4_c4/1                     tree_quad/a16_l4_c4/1 (the same point)
 sweep/a64_l16_c2/1                    tree_pair/a64_l16_c2/1 (the same point)
+sweep/a64_l16_c1/1                    uc1_short/a64_l16_c1/1 (the same point)
+dl_bits/a64_l16_c1/2                  dl_bits/a64_l16_c1/1 and dl_bits/a16_l4_c1/2
+                                      (the same case)
+dl_bundle_change/a64_l16_c1/2         dl_bundle_change/a64_l16_c1/1 and
+                                      dl_bundle_change/a16_l4_c1/2 (the same case)
+dl_layer_change/a64_l16_c1/2          dl_layer_change/a64_l16_c1/1 and
+                                      dl_layer_change/a16_l4_c1/2 (the same case)
+pilot_unset/a64_l16_c1/2, /3          pilot_unset/a64_l16_c1/1
+regs/a64_l16_c1/2, /3                 regs/a64_l16_c1/1
 tree_pair/a16_l4_c2/2                 tree_pair/a16_l4_c2/1
 tree_pair/a64_l16_c2/2                tree_pair/a64_l16_c2/1
 tree_dl_leakage/a16_l4_c4/1           tree_dl_leakage/a16_l4_c2/1

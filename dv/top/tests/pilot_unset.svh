@@ -3,6 +3,7 @@
 // ============================================================================
 // builds: a64_l16_c1
 // seeds: 1 2 3
+// accept: a64_l16_c1/2 a64_l16_c1/3
 
 // Bundles 0, 2 and 3 of the four get their pilot entries; bundle 1 keeps
 // one entry unwritten, so it must come out INVALID with PILOT_UNSET
