@@ -75,14 +75,18 @@ hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           register-file write data
                                           (``make synth``), all before clock
                                           tree synthesis and hold repair
-CI time                                   above the half-hour aim; ``.ci/run``
-                                          took 6,804 s and 399 CPU minutes on
-                                          this 8-core machine while layouts and
-                                          syntheses ran beside it (README), of
-                                          which the eight top-level builds took
-                                          about 123 CPU minutes; on a 2-core
-                                          machine it would pass the 120-minute
-                                          limit of CI
+CI time                                   ``make ci`` of this release takes about
+                                          184 CPU minutes against the 180-minute
+                                          aim (190 measured at commit e72cf8c,
+                                          less the runs moved to the accept suite
+                                          since, plus the inlined link and wgen
+                                          unit builds), about 100 minutes on a
+                                          two-core CI machine; the run took
+                                          2,993 s on 8 cores, above the half-hour
+                                          aim, partly under load; the next saving
+                                          is a testbench that chooses its chips
+                                          and layers at run time (verification
+                                          document, section 7.4)
 ========================================  ==========================================
 
 4. Weaknesses
@@ -138,11 +142,11 @@ are not fixed in this release.
   the pilot. This was seen while writing cover_all_wait and is not in a test.
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
-* Coverage shortfalls remain in the cover points of ing and mac (no
-  coverage run fills mac's look-ahead buffer), gram (no short or stale child
-  Gram frame in a coverage build) and post (no alignment buffer overflow), and in the lines and
-  branches of common (macro-selection functions that run at elaboration
-  only).
+* Every cover point is reached and every unit meets the line and branch
+  floors, but with thin margins in places: mac's lines at 91.5 % (43 of 47)
+  and seq's at 92.1 % (``make coverage`` in the ``.ci/run`` of commit
+  e72cf8c). Dropping one more of their runs from the coverage builds could
+  fail a floor.
 * The four-chip tree runs of ``tree_drop`` and ``tree_child_reset`` took
   close to or above the 900 s run limit on a machine loaded about 3.5 times
   over its cores; unloaded they take 90 to 315 s of CPU time.

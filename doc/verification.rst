@@ -1203,46 +1203,47 @@ CI. Each run prints its states and time.
 CI must finish ``.ci/run`` within 120 minutes on a machine of two cores,
 so the CPU time of ``make ci`` over two, plus its longest job, must stay
 near 100 minutes. The table below gives the CPU minutes of each part of a
-``make -k -j6 ci`` on a clean build folder at commit 2d201dc, on this
-8-core machine while other jobs kept its load between 11 and 19
-(``dv/bin/ci_costs`` and the shell's ``times``).
+``.ci/run`` on a clean clone of commit e72cf8c with an empty HOME, on this
+8-core machine, from ``dv/bin/ci_costs`` and the shell's ``times``. Other
+jobs loaded the machine for the first half of the run, which took 2,993 s.
 
-==========================  ===========  ==========  ====================
-part                        build (min)  runs (min)  runs
-==========================  ===========  ==========  ====================
-a64_l16_c1                  6.4          23.1        34
-a64_l16_c2                  10.6         5.0         4
-a32_l8_c2                   6.9          0.7         1
-a16_l4_c4                   9.2          20.6        10
-a16_l4_c1 (coverage)        4.7          9.5         16
-a16_l4_c2 (coverage)        8.0          17.1        14
-a16_l8_c4 (coverage)        14.2         12.3        3
-unit tests                  20.9         4.5         20 builds, 52 runs
-mutants                     7.6          4.3         30 builds, 35 runs
-other targets               10.9
-total                       196.4
-==========================  ===========  ==========  ====================
+==========================  ===========  ==========
+part                        build (min)  runs (min)
+==========================  ===========  ==========
+a64_l16_c1                  6.6          22.4
+a64_l16_c2                  10.5         3.5
+a128_l16_c1                 6.5          0.5
+a32_l8_c2                   7.0          0.6
+a16_l4_c4                   9.5          16.4
+a16_l4_c1 (coverage)        4.8          10.0
+a16_l4_c2 (coverage)        8.1          14.0
+a16_l8_c4 (coverage)        14.1         8.8
+unit tests                  21.8         3.2
+mutants                     7.5          4.2
+other targets               9.9
+total                       189.9
+==========================  ===========  ==========
 
-The other targets are lint, elab, formal-ci, the NumPy check and the
-coverage merge. The run took 3,878 s of wall-clock time.
-
-In that run ``make test`` gave 134 passed and 1 listed failure
-(cover_dn_stall), ``make mutants`` killed 28 of 30 (M11 and M28 waived),
-``make coverage`` passed with the listed cover points of wst, wgen and dl
-missed and those of inv reached (XPASS), and lint, elab and formal-ci
-passed. Its unit builds had link and wgen out of line. Their
-inlined builds, as committed, took 150 s and 357 s against 115 s and
-242 s, which puts ``make ci`` at about 199 CPU minutes. The longest jobs
-were the formal-ci proof of the weight store (365 s) and the
-tree_cut_gram runs on a16_l8_c4 (278 s), so two cores would take about
-106 minutes, within the 120-minute limit but above the 100-minute aim.
+The other targets are lint, elab, formal-ci (the weight-store proof took
+610 s), the NumPy check and the coverage merge. In that run ``make test``
+gave 143 passed and 0 failed, ``make mutants`` killed 28 of 30 (M11 and M28
+waived), and ``make coverage``, lint, elab and formal-ci passed. The runs
+moved to the accept suite after that commit (tree_drop, tree_stale_epoch
+and sweep on a16_l4_c4, the second four-chip seed of tree_drop_data, the
+sweep points of a64_l16_c1 and a64_l16_c2, and the repeated seeds of
+dl_bits, dl_bundle_change, dl_layer_change, pilot_unset and regs on
+a64_l16_c1) took 8.7 CPU minutes in it. Its unit builds had link and wgen
+out of line, and their inlined builds, as committed, took 150 s and 357 s
+against 115 s and 242 s in an earlier run. ``make ci`` of this release is
+therefore about 184 CPU minutes, above the 180-minute aim, which two cores
+run in about 100 minutes.
 
 The same target at commit 810f9b1 on the same machine under a higher load
-ran eight top-level builds in 72 CPU minutes, against 60 for the seven
+ran eight top-level builds in 72 CPU minutes, against 71 for the eight
 above, and its 20 unit builds in 40 (its mutants built without ccache,
 which was not installed then, and it was stopped before its last runs). The
-remaining time is mostly the top-level runs, 88 CPU minutes, of which the
-two- and four-chip builds of 16 antennas take 50. The next saving would
+remaining time is mostly the top-level runs, 76 CPU minutes, of which the
+two- and four-chip builds of 16 antennas take 39. The next saving would
 come from the testbench choosing the chips and layers in use at run time,
 so that one coverage build of a16_l8_c4 runs the tests of a16_l4_c2 and
 a16_l4_c4 as well, and from shorter tree tests.

@@ -98,13 +98,17 @@ CI runs `.ci/run`, which installs its Debian packages and runs `make ci`,
 which makes `lint`, `test`, `elab`, `mutants`, `coverage` and `formal-ci` in
 one make. The CI runs of the coverage builds (a16_l4_c1, a16_l4_c2 and
 a16_l8_c4) run once, on instrumented builds, for both test and coverage.
-`make -k -j6 ci` on a clean build folder took 196 CPU minutes at commit
-2d201dc (about 199 with the link and wgen unit tests inlined since), so
-on two cores CI takes about 106 minutes including its longest job, within
-the 120-minute limit but above the 100-minute aim (verification document,
-section 7.4). In it `make test` gave 134 passed and 1 listed failure
-(cover_dn_stall), `make mutants` killed 28 of 30 (M11 and M28 waived), and
-lint, elab, coverage and formal-ci passed.
+A run of `.ci/run` on a clean clone of commit e72cf8c with an empty HOME
+passed on this 8-core machine in 2,993 s (other jobs loaded it for its first
+half) and 190 CPU minutes (178 user and 12 system). In it `make test` gave
+143 passed and 0 failed with no listed failure, `make coverage` met every
+floor, `make mutants` killed 28 of 30 (M11 and M28 waived), and lint, elab
+and formal-ci passed. The runs that later commits moved to `make accept`
+took 8.7 of those minutes, and the link and wgen unit tests, built out of
+line in that run and inlined since, add about 2.5, so `make ci` on this
+release takes about 184 CPU minutes. That is above the 180-minute aim but
+fits a two-core CI machine in about 100 minutes, within its 120-minute limit
+(verification document, section 7.4, and known issues).
 
 ## Measured results
 
