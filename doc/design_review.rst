@@ -319,3 +319,14 @@ the fix and the test or run that covers each.
      - make lint and make elab at the shipped value of 8; a Verilator lint of
        nkr_top with the value at 2 and 17 fails, at 3 and 16 passes (run by
        hand, not in CI).
+   * - C-07
+     - ``.ci/run`` took 362 CPU minutes at commit 810f9b1, which a CI
+       machine of two cores would not finish within its 120 minutes.
+     - high
+     - Unit testbench tasks kept out of line where their logs are unchanged,
+       each top-level build dispatching only its own tests, and repeated or
+       otherwise covered runs moved to the accept suite, each listed with
+       the CI run that still covers its feature. The 180-minute aim is not
+       yet met (known issues).
+     - ``.ci/run`` at commit e72cf8c: passed, 190 CPU minutes, about 184 for
+       this release (verification document, section 7.4).
