@@ -51,7 +51,7 @@ The state of each part is given below. What does not yet work is listed in
 | --- | --- |
 | ing, che, wst, gram, inv, wgen, mac, post, seq, link, dl | built, unit tests pass (`make test`) |
 | one-chip uplink | every top-level test passes bit for bit against the model, at one RE every four cycles |
-| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a child's core reset; four 64-antenna chips have every bundle valid at CFG_BTO 983 and their weights within 958 cycles of the 983-cycle deadline, timed exactly |
+| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a core reset of a child or of the root, after which the next slot has every bundle valid on every chip; four 64-antenna chips have every bundle valid at CFG_BTO 983 and their weights within 958 cycles of the 983-cycle deadline, timed exactly |
 | downlink | every beat matches the downlink model on one chip and on trees of two and four chips, at one RE every four cycles with the array free |
 
 ## Documents
@@ -130,6 +130,7 @@ requirements.
 | four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 714 cycles (1.45 us), 506 cycles (1.03 us), outputs bit-exact | reported | `make test-tree_crc` |
 | sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, all 27 points | worst error -58.7 dB, SINR error 0.019 dB, weights 951 cycles timed exactly at a64_l16_c4 (other points by a poll, up to 894), latency 64 cycles on one chip, 185 on two and 304 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
 | 136 one-PRB bundles at the reset value of CFG_BTO (32,768 cycles), last bundle ready | 5,575 cycles on a 64-antenna chip, 9,238 on a 128-antenna chip, 5,719 on two 64-antenna chips, every bundle valid and every RE exact | every bundle valid | `make accept` (bundles_1prb_full, on bdc4418 and on f75a86b) |
+| one-PRB bundles with a data symbol right after the pilot, at the largest PRB count of the rule of the interface datasheet (section 6.8) | 10 PRBs at CFG_BTO 983 on a 64-antenna chip (ready within 561 to 858 cycles), 97 PRBs at CFG_BTO 16,384 on a 128-antenna chip (758 to 6,738 cycles), every bundle valid and every RE exact | every bundle valid inside the rule | `make test-bundles_1prb_inside` |
 | two 64-antenna chips against one 128-antenna chip | equal digests of every output bit, both bit-exact to the model | bit identity | `make test-tree_identity` |
 | MMSE near-singularity at the reset threshold 64.0 sigma^2, identical-user bundles flagged and use case 1 bundles flagged falsely | 9,840 of 9,840 and 0 of 9,864 | every identical-user bundle | `nkr_model_check mmth` (doc/verification.rst, section 3) |
 | tree port, detector frames at five REs a 16-beat frame over a 49-cycle hop | 0.800 beats a cycle taken, no credit stall | line rate | `make test-link` |
