@@ -236,7 +236,7 @@ module at full size. The cell counts below are those of the flow's synthesis
 | seq | 25,241 | 14,818 | full size, finished (below) |
 | wst | 147,241 (`make synth-wst`, which keeps no module) | 33,610 | 16_4_2; stopped in global placement |
 | mac, one complex MAC (mac_cmac) | 9,593 | | full size, finished (below) |
-| gram, one complex MAC (gram_cmac) | 10,740 | | full size; in detailed routing (below) |
+| gram, one complex MAC (gram_cmac) | 10,740 | | full size; detailed routing not finished (below) |
 | wgen | 135,438 | 57,731 | not laid out, too large at the smallest build |
 | ing | 109,946 | 107,858 | not laid out, keeps 16 lanes and has no lane module |
 | post | 262,425 | 138,068 | not laid out, no replicated module |
@@ -308,8 +308,10 @@ on this release. It passed clock tree synthesis with +342.8 ps setup after
 inserting 11 hold buffers at 55 endpoints, and global routing with
 +294.8 ps setup and +15.7 ps hold (the flow's metrics, the worst over both
 corners with estimated parasitics). Its detailed routing was stopped once,
-to keep the two runs within 8 GB together, and was resumed from the global
-route after seq finished. Note that its outputs leave through the
+to keep the two runs within 8 GB together, at 90 % of its second
+iteration with 370 violations, and the resumed run from the global route
+ended in pin access when the session's processes ended, so no layout figure
+is given. Note that its outputs leave through the
 accumulator add with the 150 ps register budget, which is optimistic
 (Known Issues).
 
