@@ -326,7 +326,6 @@ the fix and the test or run that covers each.
      - Unit testbench tasks kept out of line where their logs are unchanged,
        each top-level build dispatching only its own tests, and repeated or
        otherwise covered runs moved to the accept suite, each listed with
-       the CI run that still covers its feature. The 180-minute aim is not
-       yet met (known issues).
-     - ``.ci/run`` at commit e72cf8c: passed, 190 CPU minutes, about 184 for
-       this release (verification document, section 7.4).
+       the CI run that still covers its feature.
+     - ``.ci/run`` at commit 0f1abd5 on an idle machine: passed, 124 CPU
+       minutes and 939 s (verification document, section 7.4).

@@ -75,18 +75,6 @@ hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           register-file write data
                                           (``make synth``), all before clock
                                           tree synthesis and hold repair
-CI time                                   ``make ci`` of this release takes about
-                                          184 CPU minutes against the 180-minute
-                                          aim (190 measured at commit e72cf8c,
-                                          less the runs moved to the accept suite
-                                          since, plus the inlined link and wgen
-                                          unit builds), about 100 minutes on a
-                                          two-core CI machine; the run took
-                                          2,993 s on 8 cores, above the half-hour
-                                          aim, partly under load; the next saving
-                                          is a testbench that chooses its chips
-                                          and layers at run time (verification
-                                          document, section 7.4)
 ========================================  ==========================================
 
 4. Weaknesses

@@ -1202,48 +1202,45 @@ CI. Each run prints its states and time.
 
 CI must finish ``.ci/run`` within 120 minutes on a machine of two cores,
 so the CPU time of ``make ci`` over two, plus its longest job, must stay
-near 100 minutes. The table below gives the CPU minutes of each part of a
-``.ci/run`` on a clean clone of commit e72cf8c with an empty HOME, on this
-8-core machine, from ``dv/bin/ci_costs`` and the shell's ``times``. Other
-jobs loaded the machine for the first half of the run, which took 2,993 s.
+well below that. The table below gives the CPU minutes of each part of a
+``.ci/run`` on a clean clone of commit 0f1abd5 with an empty HOME, on this
+8-core machine with nothing else running, from ``dv/bin/ci_costs`` and the
+shell's ``times``. The run took 939 s and 124 CPU minutes.
 
 ==========================  ===========  ==========
 part                        build (min)  runs (min)
 ==========================  ===========  ==========
-a64_l16_c1                  6.6          22.4
-a64_l16_c2                  10.5         3.5
-a128_l16_c1                 6.5          0.5
-a32_l8_c2                   7.0          0.6
-a16_l4_c4                   9.5          16.4
-a16_l4_c1 (coverage)        4.8          10.0
-a16_l4_c2 (coverage)        8.1          14.0
-a16_l8_c4 (coverage)        14.1         8.8
-unit tests                  21.8         3.2
-mutants                     7.5          4.2
-other targets               9.9
-total                       189.9
+a64_l16_c1                  3.7          14.7
+a64_l16_c2                  6.1          2.6
+a128_l16_c1                 3.6          0.4
+a32_l8_c2                   4.0          0.5
+a16_l4_c4                   5.4          9.0
+a16_l4_c1 (coverage)        2.7          7.0
+a16_l4_c2 (coverage)        4.5          12.2
+a16_l8_c4 (coverage)        8.2          7.9
+unit tests                  14.0         2.6
+mutants                     5.0          3.4
+other targets               6.4
+total                       123.8
 ==========================  ===========  ==========
 
 The other targets are lint, elab, formal-ci (the weight-store proof took
-610 s), the NumPy check and the coverage merge. In that run ``make test``
-gave 143 passed and 0 failed, ``make mutants`` killed 28 of 30 (M11 and M28
-waived), and ``make coverage``, lint, elab and formal-ci passed. The runs
-moved to the accept suite after that commit (tree_drop, tree_stale_epoch
-and sweep on a16_l4_c4, the second four-chip seed of tree_drop_data, the
-sweep points of a64_l16_c1 and a64_l16_c2, and the repeated seeds of
-dl_bits, dl_bundle_change, dl_layer_change, pilot_unset and regs on
-a64_l16_c1) took 8.7 CPU minutes in it. Its unit builds had link and wgen
-out of line, and their inlined builds, as committed, took 150 s and 357 s
-against 115 s and 242 s in an earlier run. ``make ci`` of this release is
-therefore about 184 CPU minutes, above the 180-minute aim, which two cores
-run in about 100 minutes.
+80 s), the NumPy check and the coverage merge. In that run ``make test``
+gave 130 passed and 0 failed, ``make mutants`` killed 28 of 30 (M11 and M28
+waived), and ``make coverage``, lint, elab and formal-ci passed.
 
-The same target at commit 810f9b1 on the same machine under a higher load
-ran eight top-level builds in 72 CPU minutes, against 71 for the eight
-above, and its 20 unit builds in 40 (its mutants built without ccache,
-which was not installed then, and it was stopped before its last runs). The
-remaining time is mostly the top-level runs, 76 CPU minutes, of which the
-two- and four-chip builds of 16 antennas take 39. The next saving would
-come from the testbench choosing the chips and layers in use at run time,
-so that one coverage build of a16_l8_c4 runs the tests of a16_l4_c2 and
+The CPU time of the same jobs grows with the machine's load. A ``.ci/run``
+of commit e72cf8c, while other jobs loaded the machine for the first half of
+the run, took 190 CPU minutes and 2,993 s, with builds 40 % and the
+weight-store proof seven times dearer. That commit still ran the runs that
+later moved to the accept suite (tree_drop, tree_stale_epoch and sweep on
+a16_l4_c4, the second four-chip seed of tree_drop_data, the sweep points of
+a64_l16_c1 and a64_l16_c2, and the repeated seeds of dl_bits,
+dl_bundle_change, dl_layer_change, pilot_unset and regs on a64_l16_c1),
+which took 8.7 CPU minutes in it.
+
+The remaining time is mostly the top-level runs, 54 CPU minutes, of which
+the two- and four-chip builds of 16 antennas take 29. A further saving
+would come from the testbench choosing the chips and layers in use at run
+time, so that one coverage build of a16_l8_c4 runs the tests of a16_l4_c2 and
 a16_l4_c4 as well, and from shorter tree tests.

@@ -98,17 +98,15 @@ CI runs `.ci/run`, which installs its Debian packages and runs `make ci`,
 which makes `lint`, `test`, `elab`, `mutants`, `coverage` and `formal-ci` in
 one make. The CI runs of the coverage builds (a16_l4_c1, a16_l4_c2 and
 a16_l8_c4) run once, on instrumented builds, for both test and coverage.
-A run of `.ci/run` on a clean clone of commit e72cf8c with an empty HOME
-passed on this 8-core machine in 2,993 s (other jobs loaded it for its first
-half) and 190 CPU minutes (178 user and 12 system). In it `make test` gave
-143 passed and 0 failed with no listed failure, `make coverage` met every
-floor, `make mutants` killed 28 of 30 (M11 and M28 waived), and lint, elab
-and formal-ci passed. The runs that later commits moved to `make accept`
-took 8.7 of those minutes, and the link and wgen unit tests, built out of
-line in that run and inlined since, add about 2.5, so `make ci` on this
-release takes about 184 CPU minutes. That is above the 180-minute aim but
-fits a two-core CI machine in about 100 minutes, within its 120-minute limit
-(verification document, section 7.4, and known issues).
+A run of `.ci/run` on a clean clone of commit 0f1abd5 with an empty HOME,
+on this otherwise idle 8-core machine, passed in 939 s and 124 CPU minutes
+(116 user and 8 system). In it `make test` gave 130 passed and 0 failed
+with no listed failure, `make coverage` met every floor, `make mutants`
+killed 28 of 30 (M11 and M28 waived), and lint, elab and formal-ci passed.
+At that CPU time a two-core CI machine needs about an hour. The CPU time
+grows with the machine's load: the same run at commit e72cf8c, with other
+jobs loading the machine for its first half, took 190 CPU minutes and
+2,993 s (verification document, section 7.4).
 
 ## Measured results
 
