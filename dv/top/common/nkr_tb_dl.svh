@@ -286,7 +286,7 @@ class nkr_dl_bench;
     end
   endtask
 
-  function void check_beat(bit [511:0] data, bit [47:0] user, bit last);
+  virtual function void check_beat(bit [511:0] data, bit [47:0] user, bit last);
     bit [511:0] exp_data;
     bit [ 63:0] exp_user;
     int         verdict;

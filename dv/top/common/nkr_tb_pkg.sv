@@ -168,6 +168,7 @@ package nkr_tb_pkg;
 
   localparam int FL_NO_WEIGHTS = 0;
   localparam int FL_INVALID = 1;
+  localparam int FL_GEN_MISM = 2;
   localparam int FL_FRAMING = 3;
   localparam int FL_IN_SAT = 4;
   localparam int FL_ILL_COND = 5;
@@ -535,6 +536,8 @@ package nkr_tb_pkg;
     longint noise_count = 0;
     bit accept_invalid = 0;  // take a zero RE with INVALID in place of the model's RE
     bit [30:0] invalid_tags[$];  // tags of the REs taken that way
+    bit accept_gen_mism = 0;  // the same with GEN_MISM
+    bit [30:0] gen_mism_tags[$];
 
     function new(int model_handle, string test_name);
       model = model_handle;
@@ -599,11 +602,12 @@ package nkr_tb_pkg;
     endfunction
 
     // The RE the model expects, zeroed with INVALID as a bundle that timed
-    // out gives it
-    function bit invalid_form(bit [511:0] d, bit [323:0] u, bit last, bit [323:0] eu, int elast);
+    // out gives it, or with the flag given
+    function bit invalid_form(bit [511:0] d, bit [323:0] u, bit last, bit [323:0] eu, int elast,
+                              int zero_flag = FL_INVALID);
       bit [15:0] bundle_flags = 16'h0360;  // ILL_COND, NEAR_SING, EST_SAT, WEIGHT_SAT
       bit [15:0] out_sat = 16'h0400;
-      bit [15:0] expected = (eu[51:36] & ~bundle_flags & ~out_sat) | 16'(1 << FL_INVALID);
+      bit [15:0] expected = (eu[51:36] & ~bundle_flags & ~out_sat) | 16'(1 << zero_flag);
       if (d !== '0 || last !== 1'(elast)) return 0;
       if (u[35:0] !== {5'd0, eu[30:0]}) return 0;
       if ((u[51:36] & ~bundle_flags) !== expected) return 0;
@@ -645,6 +649,13 @@ package nkr_tb_pkg;
       checked++;
       if (!matched && accept_invalid && zeroed == 0 && invalid_form(d, u, last, eu, elast)) begin
         invalid_tags.push_back(u[30:0]);
+        if (cycle - entered > latency_max) latency_max = cycle - entered;
+        latency_sum += cycle - entered;
+        return;
+      end
+      if (!matched && accept_gen_mism && zeroed == 0 &&
+          invalid_form(d, u, last, eu, elast, FL_GEN_MISM)) begin
+        gen_mism_tags.push_back(u[30:0]);
         if (cycle - entered > latency_max) latency_max = cycle - entered;
         latency_sum += cycle - entered;
         return;
