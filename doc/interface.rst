@@ -229,10 +229,30 @@ again and may find its weights gone (GEN_MISM).
 
 Each symbol is precoded with the newest generation whose pilot had completed
 when its first RE was accepted, as the architecture document states (sections
-3.8 and 6). The input is accepted while the downlink queue has room and is
-held with ``dl_in_tready`` low otherwise, for example while uplink data bursts
-use the array. It is ignored, with ``dl_in_tready`` low, while the DL enable
-bit of ROLE is clear and on a chip that is not the root.
+3.8 and 6). On one chip the generation depends on the gap g, in ``clk`` cycles
+from the cycle in which the last beat of a pilot's last RE is accepted at
+``ul_in`` to the cycle in which the symbol's first RE is accepted at
+``dl_in``, as listed below. The rule holds for a pilot whose last RE is the
+last subcarrier of the active range.
+
+=============  ================================================
+gap            generation of the symbol
+=============  ================================================
+g >= 16        the pilot's
+g < 16         the pilot's or the one before (either is
+               correct)
+=============  ================================================
+
+The pilot supersedes the generation before, so a symbol bound to that
+generation is precoded with its weights only where the store still holds
+them, for example in a bundle that an earlier symbol has yet to output. Its
+other REs are output as zeros with GEN_MISM, and every RE with NO_WEIGHTS when
+no pilot had completed since the core reset.
+
+The input is accepted while the downlink queue has room and is held with
+``dl_in_tready`` low otherwise, for example while uplink data bursts use the
+array. It is ignored, with ``dl_in_tready`` low, while the DL enable bit of
+ROLE is clear and on a chip that is not the root.
 
 Every accepted RE yields exactly ``NKR_BEATS`` output beats, in input order,
 on every chip. Antenna 16b + i is lane i of beat b, ``tdata[32i+31:32i]`` as

@@ -113,21 +113,28 @@ are not fixed in this release.
 * When a pilot follows the previous one within the weight latency, the store
   can free a slot of the superseded generation between gram's take and wgen's
   lookup, because nothing holds it then. The bundle's weights are then
-  dropped, BUNDLE_OK does not count it, and data REs queued behind it leave
-  as zeros with GEN_MISM, where the reference model detects them. This was
-  seen only with compressed symbol timing on one chip while building the
-  test wst_unopened, and is not in any test. On a tree a stall longer than a
-  symbol period could reach it.
+  dropped, it counts in neither BUNDLE_OK nor BUNDLE_BAD, and its data REs
+  that wait in the input FIFO leave as zeros with GEN_MISM, where the
+  reference model detects them. On one chip only symbols sent closer than
+  their symbol period reach it, which the input rules forbid (interface
+  datasheet, section 4.3), and ``close_pilots`` checks such input against
+  what the datasheet still requires (every RE exact or zeros with its flag),
+  with the figures of the verification document (section 5.4). On a tree a
+  child's stall longer than a symbol period could reach it with legal input,
+  and no test covers that.
 * The outputs ``cmac_*_next`` of nkr_gram_cmac and ``out_valid`` of
   nkr_inv_stage are driven through logic after their last register, but
   ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
   optimistic for a layout of those modules alone.
-* The interface datasheet (section 4.6) does not say how soon after a
-  pilot's last beat a downlink symbol binds that pilot's generation. A
-  downlink symbol taken within about 30 cycles of the last pilot beat was
-  answered NO_WEIGHTS on every beat on both chips of a16_l4_c2, where the
-  reference model bound it to the pilot. With a gap of 64 cycles it binds
-  the pilot. This was seen while writing cover_all_wait and is not in a test.
+* The bind gap of the interface datasheet (section 4.6), 16 cycles from a
+  pilot's last beat, is stated and checked for one chip only, where
+  ``dl_bind_gap`` measured the change to the new pilot (verification
+  document, section 5.5). While cover_all_wait was written, a downlink
+  symbol taken about 30 cycles after the last pilot beat on the tree
+  a16_l4_c2 was answered NO_WEIGHTS on every beat, which the one-chip figure
+  does not explain, and no tree build was run against the rule. The
+  downlink model binds a pilot at its last RE, so a test must keep its
+  downlink symbols 16 cycles or more behind a pilot.
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
 * Every cover point is reached and every unit meets the line and branch

@@ -162,7 +162,10 @@ that was accepted before a CAL write ended, or while one is in its APB
 transfer, each antenna may use the old or the new coefficient, but never a
 mix of I and Q. When a test lets a newer pilot overtake a symbol's intake,
 which the input rules forbid, an RE may also leave as zeros with GEN_MISM or
-INVALID, and any other value fails.
+INVALID, and any other value fails. For a symbol taken within the bind gap of
+the interface datasheet (section 4.6), dl_bind_gap runs a second downlink
+model that takes the pilot's last RE only after the symbol's first RE, and
+every beat of the symbol must equal the same one of the two models.
 
 The leakage meter applies the definition of the architecture document
 (section 3.8) to the output bits. Its own choices are the calibration error
@@ -305,6 +308,16 @@ wst_unopened        a pilot over two of three bundles and data queued behind
                     the third bundle's REs load, so they load from a superseded
                     generation that the store still holds (INVALID, counted in
                     UL_RE_FLAG, no GEN_MISM)
+close_pilots        pilot B sent 80 to 919 cycles after the last beat of pilot A
+                    with a data symbol of two REs a bundle between them and no
+                    symbol periods, which the input rules forbid (interface
+                    datasheet, section 4.3), so that B supersedes A while some
+                    of A's bundles are between gram and wgen; every RE of that
+                    data symbol equal to the model or zeros with GEN_MISM, the
+                    data symbol after B exact, one output per data RE,
+                    UL_RE_FLAG with the zeroed REs, then a legal slot exact
+                    with every bundle valid (2-PRB bundles on seed 1, 1-PRB on
+                    seed 2)
 edge_bundles        P = 4 with a final bundle of 7 PRBs, an all-zero antenna and
                     four saturated antennas, P = 4 over 3 PRBs, P = 1 at PRB 272,
                     P = 2 over the whole carrier
@@ -385,6 +398,14 @@ dl_bundle_change    a pilot with another bundle size while a bound symbol is
                     still read, no RE zeroed, then the output held while a
                     third pilot overtakes a symbol's intake (a64_l16_c1 and
                     a16_l4_c1)
+dl_bind_gap         a downlink symbol taken 1 to 16 cycles after the last beat of
+                    a pilot, the gap from which it binds the pilot found by
+                    bisection, every beat against the downlink models of both
+                    bindings, the pilot's generation required from the bind
+                    gap of the interface datasheet (section 4.6), the
+                    generation before superseded (zeros with GEN_MISM), pinned
+                    by a held symbol (its weights) and absent after a core
+                    reset (NO_WEIGHTS) (a16_l4_c1 and a64_l16_c1)
 dl_overlap          a downlink symbol across an uplink data burst and the next
                     pilot burst over 168 PRBs, weight-ready time of the pilot,
                     no input stall, downlink throughput with the array free and
@@ -617,6 +638,15 @@ count without the unused cover codes would be 0.5 to 1.4 dB high. The longest
 APB transfer out of reset was 100.1 ns, inside the bound of section 6.6 of the
 interface datasheet at every ``pclk``.
 
+close_pilots passed on both seeds (``make test-close_pilots``, a64_l16_c1,
+16 s of CPU time a run). Pilot B started before every bundle of pilot A was
+valid in 9 of the 14 trials of seed 1 and in all 14 of seed 2, where A's
+eight 1-PRB bundles queue. The store dropped 12 of A's 56 bundles on seed 1
+and 38 of 112 on seed 2, and BUNDLE_OK counted none of them. Of the data REs
+between the pilots, 46 of 112 and 126 of 224 left as zeros with GEN_MISM and
+the others were exact. Every data RE of B and of the legal slot was exact,
+and no RE was lost or added.
+
 5.5 Downlink results
 --------------------
 
@@ -637,6 +667,11 @@ dl_overlap        2 of 2  weight ready 612 cycles, no input stall
 dl_calib          2 of 2  held beat taken with the ROLE write, 38 REs
                           taken with the output held at 16 antennas and
                           26 at 64 (the bound)
+dl_bind_gap       2 of 2  the symbol binds the new pilot from a gap of 9
+                          cycles on a16_l4_c1 and a64_l16_c1 (rule 16),
+                          below it the generation before, zeros with
+                          GEN_MISM when superseded, its weights when
+                          pinned and NO_WEIGHTS after a core reset
 tree_dl_leakage   2 of 2  leakage -62.0 dB on two chips and -61.4 dB on
                           four, worst of four conditions at K = 4;
                           tree_dl_leakage_full (1 of 1) -52.5 dB on four

@@ -9,15 +9,16 @@
 // Each trial is one slot of four symbols sent without their symbol periods,
 // which the input rules of the interface datasheet (section 4.3) forbid:
 // pilot A, a short data symbol D right behind it, pilot B a chosen offset
-// after A's last beat and, once B's weights are ready, a data symbol E. The
+// after A's last beat and, once B's weights are ready, B's data symbol. The
 // offsets sweep pilot B across the weight latency of A's bundles, so that B
 // supersedes generation A while some of its bundles are between gram and
 // wgen. For this input the datasheet still requires exactly one output per
 // data RE in order, and an RE detected only with its own bundle's and
 // generation's weights, else zeros with E = 0 and the flag of the cause
 // (sections 4.4 and 4.5). Every RE of D must therefore equal the model or
-// leave as zeros with GEN_MISM, and every RE of E must equal the model. A
-// legal slot follows the trials and must be exact with every bundle valid.
+// leave as zeros with GEN_MISM, and every RE of B's data must equal the
+// model. A legal slot follows the trials and must be exact with every bundle
+// valid.
 
 localparam int CLOSE_PRB_FIRST = 40;
 localparam int CLOSE_PRB_COUNT = 8;
@@ -57,8 +58,8 @@ task automatic test_close_pilots();
   bit     [31:0] v;
 
   steps_begin("close_pilots", 1_500_000);
-  env.sc.k         = NKR_LAYERS;
   env.sc.p         = env.seed % 2 != 0 ? 2 : 1;
+  env.sc.k         = NKR_LAYERS < 12 * env.sc.p ? NKR_LAYERS : 12 * env.sc.p;
   env.sc.prb_first = CLOSE_PRB_FIRST;
   env.sc.prb_count = CLOSE_PRB_COUNT;
   env.sc.snr_db    = 25.0;
@@ -107,7 +108,7 @@ task automatic test_close_pilots();
     end
     for (int s = lo; s < hi; s++) env.drv.send_re(make_tag(s, sfn, slot, 2), 1'b1);
 
-    // D leaves before E is sent, so only D may carry GEN_MISM
+    // D leaves before B's data is sent, so only D may carry GEN_MISM
     env.drain();
     env.sb.accept_gen_mism = 1'b0;
     while (env.vif.cycle < env.drv.last_accept + 2000) @(posedge env.vif.clk);

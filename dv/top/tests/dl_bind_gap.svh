@@ -11,8 +11,11 @@
 // after the pilot's last beat. A second downlink model completes the pilot
 // only after the probe's first RE, so every probe must equal one of the two
 // models on all its beats. From the bind gap of the interface datasheet
-// (section 4.6) on, only the newest pilot is correct. The gap at which the
-// probe changes over is found by bisection and printed.
+// (section 4.6) on, only the newest pilot is correct, and below it a probe
+// bound to the generation before must carry its weights where they are
+// pinned, or zeros with GEN_MISM. The gap at which the probe changes over
+// is found by bisection below the rule and printed. +bind_rule=<cycles>
+// moves the upper end of the search.
 
 // ============================================================================
 // Bench with the model of the earlier binding
@@ -274,7 +277,7 @@ task automatic bind_trial(nkr_bind_bench bench, ref int sym, input string kind,
            trial.outcome == BIND_NEW ? "new pilot" :
            trial.outcome == BIND_OLD ? "generation before" : "neither",
            trial.outcome == BIND_OLD && trial.zeroed > 0 ?
-           $sformatf(", %0d beats zeroed with GEN_MISM or INVALID", trial.zeroed) : "");
+           $sformatf(", %0d beats zeroed", trial.zeroed) : "");
 
   // Outcomes that the rule allows
   if (trial.outcome == BIND_NONE) begin
@@ -284,6 +287,9 @@ task automatic bind_trial(nkr_bind_bench bench, ref int sym, input string kind,
                        trial.gap, bind_gap_rule()));
   end else if (trial.outcome == BIND_OLD && pinned && trial.zeroed > 0) begin
     env.fail($sformatf("pinned probe at gap %0d zeroed %0d beats", trial.gap, trial.zeroed));
+  end else if (trial.outcome == BIND_OLD && trial.zeroed > 0 &&
+               bench.probe_flags[DL_FL_INVALID]) begin
+    env.fail($sformatf("%s probe at gap %0d zeroed with INVALID", kind, trial.gap));
   end
 
   while (env.vif.cycle - t0 < longint'(SYMBOL_PERIOD)) @(negedge env.vif.clk);
