@@ -1279,3 +1279,9 @@ the two- and four-chip builds of 16 antennas take 29. A further saving
 would come from the testbench choosing the chips and layers in use at run
 time, so that one coverage build of a16_l8_c4 runs the tests of a16_l4_c2 and
 a16_l4_c4 as well, and from shorter tree tests.
+
+The tests dl_bind_gap and close_pilots came after that run and are not in
+its figures. Their four CI runs took 39 s (a16_l4_c1, coverage build), 42 s
+and twice 16 s (a64_l16_c1) of CPU time through ``make test-<test>`` on a
+machine loaded about one and a half times over its cores, about two CPU
+minutes in all.
