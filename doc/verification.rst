@@ -645,7 +645,8 @@ eight 1-PRB bundles queue. The store dropped 12 of A's 56 bundles on seed 1
 and 38 of 112 on seed 2, and BUNDLE_OK counted none of them. Of the data REs
 between the pilots, 46 of 112 and 126 of 224 left as zeros with GEN_MISM and
 the others were exact. Every data RE of B and of the legal slot was exact,
-and no RE was lost or added.
+and no RE was lost or added. Seeds 3 and 4, run outside make on the same
+build, gave 10 and 41 bundles dropped and also passed.
 
 5.5 Downlink results
 --------------------
@@ -709,6 +710,9 @@ ROLE write's PREADY, because the write lands in the core before the APB
 transfer ends. With the output held, dl_calib saw 38 REs taken at 16 antennas
 and 26 at 64, the bound of the interface datasheet (section 4.6), and 32 and
 24 REs taken before the first output beat of a symbol with the output free.
+
+dl_bind_gap was also run on seed 2 of both builds outside make, with the
+same changeover at 9 cycles. It was not run at 32 or 128 antennas.
 
 5.6 Tree results
 ----------------
