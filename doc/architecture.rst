@@ -737,11 +737,14 @@ store has ``NKR_WST_SLOTS = NKR_BUNDLES + 8`` slots.
 A slot is in one of the states empty, estimating, estimated, waiting for D,
 valid or invalid. A generation is superseded when the first bundle of a newer
 generation is allocated. A slot of a superseded generation returns to the free
-set once it has no registered reader and no downlink pin. A downlink symbol is
-bound to the newest generation whose pilot has completed, and pins every
-bundle of that generation that it has yet to load, until it loads it or ends.
-che never waits: if the free set is empty, the bundle is marked invalid with
-NO_SLOT.
+set once its bundle is valid or invalid and it has no registered reader and no
+downlink pin. The bundle itself holds the slot while it is in progress,
+because between gram's take and wgen's lookup no client holds it.
+
+A downlink symbol is bound to the newest generation whose pilot has
+completed, and pins every bundle of that generation that it has yet to load,
+until it loads it or ends. che never waits: if the free set is empty, the
+bundle is marked invalid with NO_SLOT.
 
 An uplink data RE uses the generation of the latest pilot of its own slot that
 started before its symbol. If that generation is valid for the RE's bundle the
@@ -749,6 +752,18 @@ RE is detected. If it is still in progress the RE waits in the input FIFO and
 the bundle timeout bounds the wait. If there is none, or its pilot symbol
 never opened the RE's bundle (INVALID), or the bundle is invalid, or the store
 no longer holds it, the RE is output as zeros with its flag.
+
+The hold of a bundle in progress cannot outlast the bundle. An estimating slot
+is held by che until che_done in any case, and the two states that follow
+(estimated and waiting for D) are exactly the ones that the timeout scan
+covers, so a bundle whose inverse never comes, after a lost Gram frame or a
+reset of a child or of the root, turns invalid within
+``CFG_BTO + NKR_WST_SLOTS + 4`` cycles of its last pilot RE and is then freed. A
+generation is released only once it holds no slot, and a core reset clears the
+whole store. Note that a bundle of a superseded generation is freed as soon as
+it turns valid unless a load port or a downlink pin already holds it, so
+uplink REs of that generation that still wait in the input FIFO then leave as
+zeros with GEN_MISM (known issues, section 4).
 
 6. Array sharing
 ================

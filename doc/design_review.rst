@@ -329,3 +329,24 @@ the fix and the test or run that covers each.
        the CI run that still covers its feature.
      - ``.ci/run`` at commit 0f1abd5 on an idle machine: passed, 124 CPU
        minutes and 939 s (verification document, section 7.4).
+   * - C-08
+     - A bundle of a superseded generation that gram had taken and wgen had
+       not yet found had no holder, so the store freed its slot and wgen's
+       lookup failed. Its weights were dropped, BUNDLE_OK did not count it,
+       and data REs waiting for it left as zeros with GEN_MISM. The random
+       traffic of the wst unit test reached the window on both seeds
+       unnoticed, and the bounded proof finds it at step 8.
+     - medium
+     - A slot is held by its own bundle while the bundle is in progress and
+       returns to the free set only once it is valid or invalid with no
+       reader and no pin. The hold adds only the states that the timeout
+       scan covers, so it ends within the bundle timeout. Not fixed: such a
+       bundle is freed as soon as it turns valid, before the uplink load
+       that waits on it asks again (known issues, section 4).
+     - wst unit test, build 1 (find, BUNDLE_OK and timeout checks pass,
+       its loads are a listed failure); wst checker assertion
+       a_progress_held in every unit and top-level run; make formal-ci
+       (nkr_wst_bmc, a_progress_held, depth 14, fails at step 8 without the
+       fix); make test-wst_unopened, test-generations, test-missed_bundle,
+       test-tree_reset_recover and test-tree_child_reset pass with the
+       hold.

@@ -67,6 +67,10 @@ grant loop segments in wgen and gram      the launch and capture segments are no
                                           finish their timing; the grant segment
                                           of wst uses at most 282 ps of its
                                           500 ps (``make synth-wst``)
+wst unit test, build 1 (wst:1:1 and       a bundle of a superseded generation
+wst:1:2)                                  is freed as soon as it turns valid, so
+                                          the uplink load that waits on it gets
+                                          MISMATCH (section 4)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
@@ -110,14 +114,26 @@ are not fixed in this release.
   one-way outage longer than NKR_LINK_DOWN_CYC would exceed it without a
   design fault, and the allowance of two queued bundles in wgen is an
   estimate (the longest run measured 93 cycles past the burst).
-* When a pilot follows the previous one within the weight latency, the store
-  can free a slot of the superseded generation between gram's take and wgen's
-  lookup, because nothing holds it then. The bundle's weights are then
-  dropped, BUNDLE_OK does not count it, and data REs queued behind it leave
-  as zeros with GEN_MISM, where the reference model detects them. This was
-  seen only with compressed symbol timing on one chip while building the
-  test wst_unopened, and is not in any test. On a tree a stall longer than a
-  symbol period could reach it.
+* When a pilot follows the previous one within the weight latency, a bundle of
+  the superseded generation keeps its slot while it is in progress, so its
+  weights are written and BUNDLE_OK counts it. Once it is valid it is freed
+  at once unless a load port has registered on it or a downlink symbol pins
+  it, and uplink load ports do not register while they wait. Data REs of that
+  generation still in the input FIFO then leave as zeros with GEN_MISM, where
+  the reference model detects them. The store cannot tell from its own ports
+  whether such REs are queued, so a fix needs a hold from the uplink path,
+  bound at a data symbol's first RE and released after its last, like the
+  downlink pins. This needs compressed symbol timing on one chip, or on a
+  tree a stall longer than a symbol period, and only the wst unit test
+  reaches it (its build with WAIT_D_ONLY set, a listed failure).
+* A bundle whose inverse never comes, for example on a child after a reset
+  of the root, now keeps its slot until the bundle timeout even when a newer
+  pilot supersedes its generation, where it was freed at once before. A pilot
+  that follows within CFG_BTO of such a pilot can therefore find fewer than
+  NKR_BUNDLES free slots, and its last bundles are marked invalid with
+  NO_SLOT. With one pilot a slot and CFG_BTO at most 65,535 cycles the next
+  pilot comes later than that, and ``make test-tree_reset_recover`` runs at
+  CFG_BTO 4,096 with 24 bundles, so no test reaches it.
 * The outputs ``cmac_*_next`` of nkr_gram_cmac and ``out_valid`` of
   nkr_inv_stage are driven through logic after their last register, but
   ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is

@@ -40,6 +40,8 @@ module nkr_wst_chk #(
     input logic wst_wgen_wr_gnt,
     input logic wgen_find_valid,
     input logic wst_find_done,
+    input logic wgen_meta_valid,
+    input logic [$clog2(NKR_PRBS/2+8)-1:0] wgen_meta_slot,
     input logic ld0_req,
     input logic [18:0] ld0_gen,
     input logic [7:0] ld0_bundle,
@@ -77,6 +79,7 @@ module nkr_wst_chk #(
     input logic [31:0] wst_err,
     input logic [15:0] wst_cnt,
     input logic [NKR_PRBS/2+7:0] slot_mapped,
+    input logic [NKR_PRBS/2+7:0] slot_timeout,
     input logic bind_ok_s1
 );
 
@@ -404,9 +407,43 @@ module nkr_wst_chk #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Bundles in progress
+  // --------------------------------------------------------------------------
+  // A slot is in progress from its allocation until che closes it invalid,
+  // wgen writes its metadata or the store times it out. A close is applied
+  // a cycle after it is asked for, as in the store, because a metadata write
+  // can be asked for before the allocation answer and still close the bundle.
+  logic [SLOTS-1:0] slot_progress;
+  logic [SLOTS-1:0] slot_close_d1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_progress <= '0;
+      slot_close_d1 <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_close_d1[s] <= (che_done_valid && !che_done_flags[BF_NO_SLOT] &&
+                             che_done_flags[BF_INVALID] && int'(che_done_slot) == s) ||
+            (wgen_meta_valid && int'(wgen_meta_slot) == s);
+        if (wst_alloc_done && wst_alloc_ok && int'(wst_alloc_slot) == s) begin
+          slot_progress[s] <= 1'b1;
+        end
+        if (slot_close_d1[s] || slot_timeout[s]) begin
+          slot_progress[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Ownership
   // ==========================================================================
+  // A slot of a bundle between estimate and weight write stays mapped, held
+  // or not, so that wgen's lookup still finds it
+  a_progress_held :
+  assert property (@(posedge clk) disable iff (checks_off) (slot_progress & ~slot_mapped) == '0);
+
   a_alloc_no_reader :
   assert property (@(posedge clk) disable iff (checks_off)
       wst_alloc_done && wst_alloc_ok |-> readers_of(
@@ -695,6 +732,8 @@ bind nkr_wst nkr_wst_chk #(
     .wst_wgen_wr_gnt     (wst_wgen_wr_gnt),
     .wgen_find_valid     (wgen_find_valid),
     .wst_find_done       (wst_find_done),
+    .wgen_meta_valid     (wgen_meta_valid),
+    .wgen_meta_slot      (wgen_meta_slot),
     .ld0_req             (ld0_req),
     .ld0_gen             (ld0_gen),
     .ld0_bundle          (ld0_bundle),
@@ -732,5 +771,6 @@ bind nkr_wst nkr_wst_chk #(
     .wst_err             (wst_err),
     .wst_cnt             (wst_cnt),
     .slot_mapped         (u_ctl.wst_slot_mapped),
+    .slot_timeout        (u_ctl.wst_timeout_hit),
     .bind_ok_s1          (u_ctl.u_pin.wst_bind_ok)
 );

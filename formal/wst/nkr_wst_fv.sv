@@ -278,6 +278,8 @@ module nkr_wst_fv #(
   logic              fv_retire1_d1;
 
   logic              fv_known;
+  logic              fv_progress;
+  logic              fv_close_d1;
   logic [      18:0] fv_gen;
   logic [       7:0] fv_bundle;
   logic              fv_che;
@@ -329,6 +331,8 @@ module nkr_wst_fv #(
     fv_retire1_d1      <= ld1_retire;
     if (!rst_n) begin
       fv_known       <= 1'b0;
+      fv_progress    <= 1'b0;
+      fv_close_d1    <= 1'b0;
       fv_che         <= 1'b0;
       fv_gen_seen    <= 1'b0;
       fv_q0_n        <= 3'd0;
@@ -360,6 +364,15 @@ module nkr_wst_fv #(
       begin
         fv_che <= 1'b0;
       end
+
+      // In progress from the allocation answer until che closes the bundle
+      // invalid, wgen writes its metadata or the store times it out. A close
+      // is applied a cycle after it is asked for, as in the store.
+      fv_close_d1 <= (che_done_valid && !che_done_flags[NKR_BF_NO_SLOT] &&
+                      che_done_flags[NKR_BF_INVALID] && SLOT_W'(che_done_slot) == fv_slot) ||
+          (wgen_meta_valid && SLOT_W'(wgen_meta_slot) == fv_slot);
+      if (fv_alloc_hit) fv_progress <= 1'b1;
+      if (fv_close_d1 || u_dut.u_ctl.wst_timeout_hit[fv_slot]) fv_progress <= 1'b0;
 
       // Registration queues, slot numbers of each port in order
       if (fv_retire0_d1 && fv_q0_n != 3'd0) fv_q0_head <= fv_q0_head + 2'd1;
@@ -419,6 +432,11 @@ module nkr_wst_fv #(
   assert property (@(posedge clk) !(fv_run && fv_alloc_hit && fv_readers));
   a_alloc_no_pin :
   assert property (@(posedge clk) !(fv_run && fv_alloc_hit && fv_pinned));
+
+  // A slot of a bundle in progress stays mapped
+  a_progress_held :
+  assert property (@(posedge clk) !(fv_run && fv_progress &&
+      !u_dut.u_ctl.wst_slot_mapped[fv_slot]));
 
   // che never owns a slot that has a registered reader
   a_che_no_reader :

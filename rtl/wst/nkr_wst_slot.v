@@ -82,11 +82,14 @@ module nkr_wst_slot #(
   // holds it. che holds it from allocation to che_done, whatever its state,
   // because a metadata write can close an estimating slot and che_done must
   // still land on the same bundle. gram holds it until it has read the
-  // estimates, wgen from its find to its metadata write.
+  // estimates, wgen from its find to its metadata write. A bundle still in
+  // progress also holds its slot, because no client holds it between gram's
+  // take and wgen's find. This adds a hold only in the timeable states, so
+  // the bundle timeout ends it.
   reg wst_che_hold_q;
-  wire wst_freeable = wst_in_use && ctx_superseded[wst_ctx_q] && !wst_che_hold_q &&
-      !wst_gram_pend_q && !wst_wgen_hold_q && wst_readers_q == {WST_READER_W{1'b0}} &&
-      wst_pin_q == {WST_PINS{1'b0}};
+  wire wst_freeable = wst_in_use && !wst_pending && ctx_superseded[wst_ctx_q] &&
+      !wst_che_hold_q && !wst_gram_pend_q && !wst_wgen_hold_q &&
+      wst_readers_q == {WST_READER_W{1'b0}} && wst_pin_q == {WST_PINS{1'b0}};
 
   // --------------------------------------------------------------------------
   // Next state

@@ -5,7 +5,8 @@
 module tb_wst #(
     parameter int NKR_ANTENNAS = 64,
     parameter int NKR_LAYERS   = 16,
-    parameter int NKR_PRBS     = 273
+    parameter int NKR_PRBS     = 273,
+    parameter int WAIT_D_ONLY  = 0
 );
 
   `include "nkr_defs.vh"
@@ -355,7 +356,7 @@ module tb_wst #(
   endfunction
 
   function automatic bit freeable(int s);
-    return in_use(s) && m_ctx[m_slot[s].ctx].superseded && !m_slot[s].che_hold &&
+    return in_use(s) && !pending(s) && m_ctx[m_slot[s].ctx].superseded && !m_slot[s].che_hold &&
         !m_slot[s].gram_pend && !m_slot[s].wgen_hold && m_slot[s].readers == 0 &&
         !m_slot[s].pin[0] && !m_slot[s].pin[1];
   endfunction
@@ -1310,6 +1311,96 @@ module tb_wst #(
     return n;
   endfunction
 
+  task automatic finish_test();
+    if (errors == 0) $display("PASS tb_wst");
+    else $display("FAIL tb_wst: %0d errors, first: %s", errors, first_error);
+    $finish;
+  endtask
+
+  // Uplink load that asks again 17 cycles after each WAIT, as wgen does
+  task automatic uplink_load(input int gen, input int bundle, output int status, output int slot);
+    int tries = 0;
+    do begin
+      ld_request(0, gen, bundle, status, slot);
+      if (status == int'(NKR_LD_WAIT)) repeat (15) tick();
+      tries++;
+    end while (status == int'(NKR_LD_WAIT) && tries < 400 && !stop);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Superseded while waiting for D
+  // --------------------------------------------------------------------------
+  // gram has taken three bundles and wgen has found none of them when the
+  // next pilot supersedes their generation. They have no reader and no pin.
+  // Data REs of the generation wait on ld0. Bundles 0 and 1 must get their
+  // weights, count in BUNDLE_OK and load. Bundle 2 never gets its inverse
+  // and must be freed at its timeout.
+  task automatic wait_d_step();
+    int gen;
+    int valid_before;
+    int found_before;
+    int wait_status;
+    int wait_slot;
+    int late_slot[$];
+
+    gen_next++;
+    gen = gen_next;
+    wgen_wait_max = 0;
+    che_pilot(gen, 0, 3, 40);
+    fork
+      gram_agent();
+      begin
+        while (gram_queue.size() != 0 || gram_busy) tick();
+        stop = 1;
+      end
+    join
+    stop = 0;
+    foreach (wgen_queue[i]) late_slot.push_back(wgen_queue[i].slot);
+    void'(wgen_queue.pop_back());
+
+    gen_next++;
+    che_pilot(gen_next, 0, 1, 40);
+    repeat (SLOTS + 8) tick();
+    for (int b = 0; b < 3; b++) begin
+      ld_request(0, gen, b, wait_status, wait_slot);
+      if (wait_status != int'(NKR_LD_WAIT)) begin
+        error($sformatf("waiting for D: bundle %0d not WAIT (status %0d)", b, wait_status));
+      end
+    end
+
+    valid_before = n_valid;
+    found_before = wgen_bundles;
+    fork
+      gram_agent();
+      wgen_agent();
+      begin
+        for (int b = 0; b < 2; b++) begin
+          uplink_load(gen, b, wait_status, wait_slot);
+          if (wait_status != int'(NKR_LD_OK) || wait_slot != late_slot[b]) begin
+            error($sformatf("waiting for D: bundle %0d not loaded (status %0d)", b, wait_status));
+          end else begin
+            ld_read_all(0, wait_slot, 1);
+            ld_retire_one(0);
+          end
+        end
+        drain(4000);
+        stop = 1;
+      end
+    join
+    stop = 0;
+    if (wgen_bundles - found_before != 3) error("waiting for D: wgen did not find every bundle");
+    if (n_valid - valid_before != 3) error("waiting for D: bundles not counted valid");
+
+    repeat (4) tick();
+    ld_request(0, gen, 0, wait_status, wait_slot);
+    if (wait_status != int'(NKR_LD_MISMATCH)) error("waiting for D: retired bundle not freed");
+    ld_request(1, gen, 2, wait_status, wait_slot);
+    if (wait_status != int'(NKR_LD_WAIT)) error("waiting for D: bundle without D not held");
+    repeat (int'(cfg_bundle_timeout) + SLOTS + 8) tick();
+    ld_request(1, gen, 2, wait_status, wait_slot);
+    if (wait_status != int'(NKR_LD_MISMATCH)) error("waiting for D: timed-out bundle not freed");
+  endtask
+
   // ==========================================================================
   // Test sequence
   // ==========================================================================
@@ -1354,7 +1445,15 @@ module tb_wst #(
     #1;
     rst_n = 0;
     repeat (4) tick();
-    rst_n            = 1;
+    rst_n = 1;
+
+    // A build of its own runs this step alone, because the store still frees
+    // such a bundle as soon as it is valid, and the other build checks the
+    // rest
+    if (WAIT_D_ONLY != 0) begin
+      wait_d_step();
+      finish_test();
+    end
 
     // ------------------------------------------------------------------------
     // First cycle after reset: a load and an allocation at once
@@ -1846,9 +1945,7 @@ module tb_wst #(
              n_reads, n_valid, n_timeout, n_alloc_fail, n_freed);
     for (int k = 0; k < 4; k++) if (n_status[k] == 0) error($sformatf("load status %0d unseen", k));
     if (n_reads < 1000) error("too few reads");
-    if (errors == 0) $display("PASS tb_wst");
-    else $display("FAIL tb_wst: %0d errors, first: %s", errors, first_error);
-    $finish;
+    finish_test();
   end
 
   // Watchdog
