@@ -1224,8 +1224,8 @@ without a note were measured on an unloaded machine.
 Neither weight-store bound reaches the whole life of a bundle (allocated,
 written, read, superseded and released). Unbounded runs of the same harness
 by abc pdr, one at this size for 70 minutes and one with one spare slot
-instead of 8 for 50 minutes, each proved one of the 9 properties and decided
-no other before they were stopped, so no weight-store proof is unbounded.
+instead of 8 for 50 minutes, each proved one of the 9 properties of that time
+(the harness now has 10) and decided no other before they were stopped, so no weight-store proof is unbounded.
 
 A bounded check of the link from reset at the design's timers would prove
 nothing, because a port stays quiet for 1,024 cycles after reset. The CI
