@@ -1,10 +1,11 @@
 // ============================================================================
 // dl_bind_gap.svh  Downlink binding right after a pilot's last beat
 // ============================================================================
-// builds: a16_l4_c1 a64_l16_c1
+// builds: a16_l4_c1 a64_l16_c1 a16_l4_c2 a16_l4_c4
 // seeds: 1
 
 `include "nkr_tb_dl.svh"
+`include "nkr_tb_tree.svh"
 
 // Each trial sends a pilot of two bundles on its own uplink symbol and a
 // downlink probe symbol whose first RE is taken a chosen number of cycles
@@ -16,6 +17,12 @@
 // pinned, or zeros with GEN_MISM. The gap at which the probe changes over
 // is found by bisection below the rule and printed. +bind_rule=<cycles>
 // moves the upper end of the search.
+//
+// On a tree the probe goes to the root, and every chip's beats of it are
+// compared with the model of the whole array for both bindings. The gap is
+// counted from the root's last pilot beat, which every chip takes in the
+// same cycle. The first pilot after the core reset is probed at the rule's
+// gap while its weights still wait for chip 1's Gram frames.
 
 // ============================================================================
 // Bench with the model of the earlier binding
@@ -169,9 +176,13 @@ endclass
 // ============================================================================
 // Rule and trials
 // ============================================================================
-// Bind gap of the interface datasheet (section 4.6)
+// Bind gaps of the interface datasheet (section 4.6)
+localparam int BIND_CHIP_RULE = 16;
+localparam int BIND_TREE_RULE = 16;
+localparam int BIND_TREE_DROP = 3000;
+
 function automatic int bind_gap_rule();
-  int rule = 16;
+  int rule = (CHIPS == 1) ? BIND_CHIP_RULE : BIND_TREE_RULE;
   void'($value$plusargs("bind_rule=%d", rule));
   return rule;
 endfunction
@@ -297,9 +308,9 @@ task automatic bind_trial(nkr_bind_bench bench, ref int sym, input string kind,
 endtask
 
 // ============================================================================
-// Test
+// One chip
 // ============================================================================
-task automatic test_dl_bind_gap();
+task automatic bind_gap_chip();
   nkr_bind_bench bench;
   nkr_bind_trial trial;
   int            classes[14];
@@ -435,4 +446,374 @@ task automatic test_dl_bind_gap();
   env.check_err((1 << ERR_FRAMING) | (1 << ERR_CFG_ILLEGAL) | (1 << ERR_NO_SLOT) |
                 (1 << ERR_BUNDLE_TO) | (1 << ERR_UL_OVF) | (1 << ERR_FIFO_OVF));
   bench.finish();
+endtask
+
+// ============================================================================
+// Tree
+// ============================================================================
+// The probe goes to the root and every chip's beats of it are kept. Each RE
+// of each chip is then compared with the beats of the new pilot, with the
+// weights of the generation before where the model still holds them, and
+// with zeros and one flag.
+tree_dl_beat_t bind_tree_seen [CHIPS][$];
+bit [18:0]     bind_tree_sym = '1;
+longint        bind_tree_stray = 0;
+
+// The first pilot after the core reset runs with chip 1's Gram frames
+// dropped on its upward line for BIND_TREE_DROP cycles and every chip's
+// downlink output held during the probe, so that its probe is taken long
+// before the root's inverse comes back. +bind_drop=<cycles> moves the end
+// of the drop, 0 turns both off.
+bit bind_tree_drop = 1'b0;
+
+if (CHIPS > 1) begin : g_bind_drop
+  initial begin
+    forever begin
+      @(bind_tree_drop);
+      u_harness.g_link[1].g_child.u_up.drop_gram = bind_tree_drop;
+    end
+  end
+end
+
+task automatic bind_tree_monitor();
+  forever begin
+    @(posedge u_harness.clk);
+    for (int c = 0; c < CHIPS; c++) begin
+      tree_dl_beat_t beat;
+      if (tree_dl_on || u_harness.vchip[c].rst_n !== 1'b1 ||
+          u_harness.vchip[c].dl_out_tvalid !== 1'b1 || u_harness.vchip[c].dl_out_tready !== 1'b1)
+        continue;
+      beat.data = u_harness.vchip[c].dl_out_tdata;
+      beat.user = u_harness.vchip[c].dl_out_tuser;
+      beat.last = u_harness.vchip[c].dl_out_tlast;
+      tree_dl_beats[c]++;
+      if (beat.last) tree_dl_res[c]++;
+      if (beat.user[18:0] == bind_tree_sym) begin
+        bind_tree_seen[c].push_back(beat);
+      end else begin
+        bind_tree_stray++;
+        if (bind_tree_stray <= 10)
+          $display("FAIL %s: chip %0d DL beat of no probe, tuser %012x", env.name, c, beat.user);
+      end
+    end
+  end
+endtask
+
+// Beats of one RE on every chip from the model for generation gen, into
+// bind_tree_expected. Returns 0 when the model holds no valid bundle of it
+// for the subcarrier.
+tree_dl_beat_t bind_tree_expected [CHIPS][TREE_BEATS];
+
+function automatic int bind_tree_expect(int gen, int sc, bit [511:0] layers, bit [30:0] tag);
+  bit [511:0] data;
+  int sat;
+  if (gen < 0) return 0;
+  if (nkr_dpi_model_dl_expect(env.model, gen, sc, layers, CHIPS * NKR_ANTENNAS) == 0) return 0;
+  for (int c = 0; c < CHIPS; c++) begin
+    for (int b = 0; b < TREE_BEATS; b++) begin
+      sat = nkr_dpi_model_dl_beat(env.model, tree_block[c] * TREE_BEATS + b, data);
+      bind_tree_expected[c][b].data = data;
+      bind_tree_expected[c][b].user = {8'd0, 4'd0, 1'(sat), 3'd0, 1'b0, tag};
+      bind_tree_expected[c][b].last = (b == TREE_BEATS - 1);
+    end
+  end
+  return 1;
+endfunction
+
+function automatic bit bind_tree_same(tree_dl_beat_t a, tree_dl_beat_t b);
+  return a.data === b.data && a.user === b.user && a.last === b.last;
+endfunction
+
+function automatic bit bind_tree_zero(tree_dl_beat_t a, bit [30:0] tag, int flag, bit last);
+  return a.data === '0 && a.user === {8'd0, 8'(1 << flag), 1'b0, tag} && a.last === last;
+endfunction
+
+// Pilot of new channels on symbol sym and the probe target cycles after its
+// last beat at the root. kind is "reset" for the first pilot after the core
+// reset and "superseded" otherwise.
+task automatic bind_tree_trial(ref int sym, input string kind, input int target, input int prev_gen,
+                               output nkr_bind_trial trial);
+  int            lo = env.sc.prb_first * 12;
+  int            hi = (env.sc.prb_first + env.sc.prb_count) * 12;
+  int            probe_lo = lo + 12 * env.sc.p;
+  int            sfn = env.pos_sfn;
+  int            slot = env.pos_slot;
+  int            gen = int'(make_tag(0, sfn, slot, sym)) & 32'h7FFFF;
+  bit [30:0]     last_tag = make_tag(hi - 1, sfn, slot, sym);
+  longint        t0 = u_harness.vchip[0].cycle;
+  longint        pilot_end = -1;
+  longint        accept = -1;
+  int            old_flag = kind == "reset" ? DL_FL_NO_WEIGHTS : DL_FL_GEN_MISM;
+  tree_dl_beat_t new_beats[BIND_PROBE_RES][CHIPS][TREE_BEATS];
+  tree_dl_beat_t old_beats[BIND_PROBE_RES][CHIPS][TREE_BEATS];
+  bit            old_known[BIND_PROBE_RES];
+  bit [30:0]     tags[BIND_PROBE_RES];
+  bit            all_new = 1'b1;
+  bit            all_old = 1'b1;
+  longint        zeroed = 0;
+  longint        waited;
+  string         chips = "";
+  int            drop = BIND_TREE_DROP;
+  bit            hold;
+  int            waiting = 0;
+
+  trial        = new();
+  trial.kind   = kind;
+  trial.target = target;
+  for (int c = 0; c < CHIPS; c++) bind_tree_seen[c].delete();
+  bind_tree_sym = 19'(make_tag(0, sfn, slot, 7 + sym));
+  nkr_dpi_gen_new_slot(env.gen);
+  void'($value$plusargs("bind_drop=%d", drop));
+  hold = kind == "reset" && drop > 0;
+  if (hold) begin
+    bind_tree_drop = 1'b1;
+    fork
+      begin
+        repeat (drop) @(negedge u_harness.clk);
+        bind_tree_drop = 1'b0;
+      end
+    join_none
+  end
+  if (hold) for (int c = 0; c < CHIPS; c++) u_harness.vchip[c].dl_out_tready = 1'b0;
+
+  fork
+    for (int s = lo; s < hi; s++) tree_send_re(make_tag(s, sfn, slot, sym), 1'b1);
+    begin
+      do @(posedge u_harness.clk);
+      while (!(u_harness.vchip[0].ul_in_tvalid === 1'b1 && u_harness.vchip[0].ul_in_tready === 1'b1 &&
+               u_harness.vchip[0].ul_in_tlast === 1'b1 &&
+               u_harness.vchip[0].ul_in_tuser[30:0] == last_tag));
+      pilot_end = u_harness.vchip[0].cycle;
+      while (u_harness.vchip[0].cycle < pilot_end + longint'(target) - 1) @(posedge u_harness.clk);
+
+      // Probe at the root, one RE a beat
+      for (int r = 0; r < BIND_PROBE_RES; r++) begin
+        bit [511:0] layers;
+        tags[r] = make_tag(probe_lo + r, sfn, slot, 7 + sym);
+        for (int l = 0; l < 16; l++) begin
+          int re = $urandom_range(4000, 0) - 2000;
+          int im = $urandom_range(4000, 0) - 2000;
+          layers[32*l+:32] = {16'(im), 16'(re)};
+        end
+        @(negedge u_harness.clk);
+        u_harness.vchip[0].dl_in_tvalid = 1'b1;
+        u_harness.vchip[0].dl_in_tdata  = layers;
+        u_harness.vchip[0].dl_in_tuser  = {1'b0, tags[r]};
+        u_harness.vchip[0].dl_in_tlast  = (r == BIND_PROBE_RES - 1);
+        do @(posedge u_harness.clk); while (u_harness.vchip[0].dl_in_tready !== 1'b1);
+        if (r == 0) begin
+          accept = u_harness.vchip[0].cycle;
+          for (int b = 0; b < env.bundle_count(); b++)
+            if (u_harness.vchip[0].ready_at[b] < t0) waiting++;
+        end
+        tree_dl_sent++;
+        if (bind_tree_expect(gen, probe_lo + r, layers, tags[r]) == 0)
+          env.fail($sformatf("probe subcarrier %0d: the model holds no valid bundle of %05x",
+                             probe_lo + r, gen));
+        new_beats[r] = bind_tree_expected;
+        old_known[r] = bind_tree_expect(prev_gen, probe_lo + r, layers, tags[r]) != 0;
+        old_beats[r] = bind_tree_expected;
+      end
+      @(negedge u_harness.clk);
+      u_harness.vchip[0].dl_in_tvalid = 1'b0;
+      u_harness.vchip[0].dl_in_tlast  = 1'b0;
+    end
+  join
+  @(negedge u_harness.clk);
+  tree_idle();
+  trial.gap = accept - pilot_end;
+  if (hold) begin
+    repeat (200) @(negedge u_harness.clk);
+    for (int c = 0; c < CHIPS; c++) u_harness.vchip[c].dl_out_tready = 1'b1;
+  end
+  while (bind_tree_drop) @(negedge u_harness.clk);
+
+  // Every chip's beats of the probe
+  waited = 0;
+  while (waited < 20000) begin
+    bit done = 1'b1;
+    for (int c = 0; c < CHIPS; c++)
+      if (bind_tree_seen[c].size() < BIND_PROBE_RES * TREE_BEATS) done = 1'b0;
+    if (done) break;
+    @(posedge u_harness.clk);
+    waited++;
+  end
+  repeat (64) @(posedge u_harness.clk);
+
+  for (int c = 0; c < CHIPS; c++) begin
+    bit chip_new = 1'b1;
+    bit chip_old = 1'b1;
+    if (bind_tree_seen[c].size() != BIND_PROBE_RES * TREE_BEATS) begin
+      env.fail($sformatf("probe at gap %0d: chip %0d gave %0d of %0d beats", trial.gap, c,
+                         bind_tree_seen[c].size(), BIND_PROBE_RES * TREE_BEATS));
+      chip_new = 1'b0;
+      chip_old = 1'b0;
+    end else begin
+      for (int r = 0; r < BIND_PROBE_RES; r++) begin
+        bit re_new = 1'b1;
+        bit re_weights = old_known[r] && kind != "reset";
+        bit re_zero = 1'b1;
+        for (int b = 0; b < TREE_BEATS; b++) begin
+          tree_dl_beat_t seen = bind_tree_seen[c][r*TREE_BEATS+b];
+          if (!bind_tree_same(seen, new_beats[r][c][b])) re_new = 1'b0;
+          if (!old_known[r] || !bind_tree_same(seen, old_beats[r][c][b])) re_weights = 1'b0;
+          if (!bind_tree_zero(seen, tags[r], old_flag, b == TREE_BEATS - 1)) re_zero = 1'b0;
+        end
+        if (!re_new) chip_new = 1'b0;
+        if (!re_weights && !re_zero) chip_old = 1'b0;
+        if (re_zero) zeroed++;
+      end
+    end
+    if (!chip_new) all_new = 1'b0;
+    if (!chip_old) all_old = 1'b0;
+    chips = {chips, $sformatf(" chip %0d %s", c, chip_new ? "new" : chip_old ? "before" : "neither")};
+  end
+  trial.outcome = all_new ? BIND_NEW : all_old ? BIND_OLD : BIND_NONE;
+  trial.zeroed  = zeroed;
+  $display("DL_BIND %-10s gap %4d (target %4d)  %s%s, %0d REs zeroed over all chips, %0d bundles not valid on the root at the probe",
+           kind, trial.gap, target,
+           trial.outcome == BIND_NEW ? "new pilot" :
+           trial.outcome == BIND_OLD ? "generation before" : "neither", chips, zeroed, waiting);
+  if (hold && waiting < env.bundle_count())
+    env.fail($sformatf("%0d of %0d bundles were valid on the root before the probe",
+                       env.bundle_count() - waiting, env.bundle_count()));
+
+  // Outcomes that the rule allows
+  if (trial.outcome == BIND_NONE) begin
+    env.fail($sformatf("%s probe at gap %0d matches neither binding on every chip:%s", kind,
+                       trial.gap, chips));
+  end else if (trial.outcome == BIND_OLD && trial.gap >= longint'(bind_gap_rule())) begin
+    env.fail($sformatf("%s probe at gap %0d bound the generation before, rule %0d", kind,
+                       trial.gap, bind_gap_rule()));
+  end
+
+  while (u_harness.vchip[0].cycle - t0 < longint'(SYMBOL_PERIOD)) @(negedge u_harness.clk);
+  sym++;
+  if (sym == BIND_PILOTS) begin
+    int classes[14];
+    env.advance_slot();
+    bind_classes(classes);
+    tree_schedule(env.pos_slot, classes);
+    sym = 0;
+  end
+endtask
+
+task automatic bind_gap_tree();
+  nkr_bind_trial trial;
+  int            classes[14];
+  int            lo;
+  int            hi;
+  int            rule = bind_gap_rule();
+  int            reset_gap = rule;
+  int            sym = 0;
+  int            prev_gen = -1;
+  int            old_gap = 1;
+  int            new_gap;
+  int            trials = 0;
+  int            olds = 0;
+  bit            reset_old = 1'b0;
+  bit [31:0]     v;
+
+  tree_start("dl_bind_gap", 2_000_000);
+  fork
+    bind_tree_monitor();
+  join_none
+  tree_link_up();
+  env.sc.k         = NKR_LAYERS;
+  env.sc.l         = 4;
+  env.sc.p         = 2;
+  env.sc.prb_first = BIND_PRB_FIRST;
+  env.sc.prb_count = BIND_PRB_COUNT;
+  env.sc.snr_db    = 25.0;
+  env.sc.rms_dbfs  = -18.0;
+  void'($value$plusargs("bind_p=%d", env.sc.p));
+  void'($value$plusargs("bind_first=%d", env.sc.prb_first));
+  void'($value$plusargs("bind_prbs=%d", env.sc.prb_count));
+  env.sc.cto       = 65535;
+  env.sc.bto       = 65535;
+  lo = env.sc.prb_first * 12;
+  hi = (env.sc.prb_first + env.sc.prb_count) * 12;
+  tree_pilots(lo, hi);
+  tree_configure(env.pos_sfn, env.pos_slot);
+  bind_classes(classes);
+  tree_schedule(env.pos_slot, classes);
+
+  // First pilot after the core reset. +reset_gap moves its probe.
+  void'($value$plusargs("reset_gap=%d", reset_gap));
+  prev_gen = int'(make_tag(0, env.pos_sfn, env.pos_slot, sym)) & 32'h7FFFF;
+  bind_tree_trial(sym, "reset", reset_gap, -1, trial);
+  trials++;
+  if (trial.outcome == BIND_OLD) begin
+    olds++;
+    reset_old = 1'b1;
+  end
+
+  // Changeover between a probe that bound the generation before and one
+  // that bound the new pilot, at most at the rule's gap
+  new_gap = rule;
+  begin
+    int gen = int'(make_tag(0, env.pos_sfn, env.pos_slot, sym)) & 32'h7FFFF;
+    bind_tree_trial(sym, "superseded", new_gap, prev_gen, trial);
+    prev_gen = gen;
+  end
+  trials++;
+  begin
+    int gen = int'(make_tag(0, env.pos_sfn, env.pos_slot, sym)) & 32'h7FFFF;
+    bind_tree_trial(sym, "superseded", old_gap, prev_gen, trial);
+    prev_gen = gen;
+  end
+  trials++;
+  if (trial.outcome == BIND_OLD) begin
+    olds++;
+    while (new_gap - old_gap > 1) begin
+      int middle = (old_gap + new_gap) / 2;
+      int gen = int'(make_tag(0, env.pos_sfn, env.pos_slot, sym)) & 32'h7FFFF;
+      bind_tree_trial(sym, "superseded", middle, prev_gen, trial);
+      prev_gen = gen;
+      trials++;
+      if (trial.outcome == BIND_OLD) begin
+        old_gap = middle;
+        olds++;
+      end else begin
+        new_gap = middle;
+      end
+    end
+  end else begin
+    new_gap = old_gap;
+  end
+
+  // A slot with uplink data, and a downlink symbol a period after its pilot
+  env.advance_slot();
+  tree_configure(env.pos_sfn, env.pos_slot);
+  tree_schedule(env.pos_slot, classes);
+  env.clear_phase();
+  tree_run_symbol(env.pos_sfn, env.pos_slot, 0, lo, hi);
+  tree_dl_gen = int'(make_tag(0, env.pos_sfn, env.pos_slot, 0)) & 32'h7FFFF;
+  fork
+    tree_run_symbol(env.pos_sfn, env.pos_slot, BIND_DATA_SYM, lo, hi);
+    tree_dl_symbol(env.pos_sfn, env.pos_slot, 7, lo, hi, 2000);
+  join
+  env.advance_slot();
+  env.drain();
+  tree_dl_drain(20000);
+  env.check_accuracy("data slot");
+
+  $display("FIGURES dl_bind_gap: probes bind the new pilot from a gap of %0d cycles, rule %0d cycles, %0d trials, %0d bound the generation before, probe after the reset at gap %0d bound %s",
+           new_gap, rule, trials, olds, reset_gap, reset_old ? "no generation" : "the pilot");
+  if (bind_tree_stray != 0) env.fail($sformatf("%0d downlink beats of no probe", bind_tree_stray));
+  tree_apb[0].rd(REG_ERR, v);
+  if (reset_old && v[ERR_NO_WEIGHTS] != 1'b1) env.fail("root ERR lacks NO_WEIGHTS");
+  tree_check_chips((1 << ERR_NO_WEIGHTS) | (1 << ERR_GEN_MISM));
+  tree_finish(1'b0);
+endtask
+
+// ============================================================================
+// Test
+// ============================================================================
+task automatic test_dl_bind_gap();
+  if (CHIPS == 1) begin
+    bind_gap_chip();
+  end else begin
+    bind_gap_tree();
+  end
 endtask
