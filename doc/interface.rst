@@ -229,11 +229,15 @@ again and may find its weights gone (GEN_MISM).
 
 Each symbol is precoded with the newest generation whose pilot had completed
 when its first RE was accepted, as the architecture document states (sections
-3.8 and 6). On one chip the generation depends on the gap g, in ``clk`` cycles
-from the cycle in which the last beat of a pilot's last RE is accepted at
-``ul_in`` to the cycle in which the symbol's first RE is accepted at
-``dl_in``, as listed below. The rule holds for a pilot whose last RE is the
-last subcarrier of the active range.
+3.8 and 6). The symbol is bound at the root, and its generation travels with
+the layer frames to the other chips of a tree. The generation depends on the
+gap g, in ``clk`` cycles from the cycle in which the root accepts the last
+beat of a pilot's last RE at ``ul_in`` to the cycle in which it accepts the
+symbol's first RE at ``dl_in``, as listed below. The rule holds for a pilot
+whose last RE is the last subcarrier of the active range. On a tree it holds
+when every chip takes the pilot's beats in the same cycles as the root
+(section 5.4). It does not depend on when the root's inverse comes back,
+because a bound symbol waits for weights that are still on their way.
 
 =============  ================================================
 gap            generation of the symbol

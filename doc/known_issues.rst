@@ -67,6 +67,18 @@ grant loop segments in wgen and gram      the launch and capture segments are no
                                           finish their timing; the grant segment
                                           of wst uses at most 282 ps of its
                                           500 ps (``make synth-wst``)
+``tree_stall_pilot`` (a16_l4_c2, seeds    the root's downward line to chip 1 is
+1 and 2)                                  cut for 36,672 cycles from pilot A's
+                                          first inverse frame, so pilot B
+                                          arrives while chip 1 still waits for
+                                          every inverse frame of A. Chip 1 frees
+                                          A's slots, counts none of A's bundles
+                                          and raises GEN_MISM, and every data RE
+                                          of A leaves the root as zeros with
+                                          INVALID, where the weights come well
+                                          within CFG_BTO and the model detects
+                                          every RE (listed in
+                                          ``dv/tests/known_failures.txt``)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
@@ -120,21 +132,22 @@ are not fixed in this release.
   datasheet, section 4.3), and ``close_pilots`` checks such input against
   what the datasheet still requires (every RE exact or zeros with its flag),
   with the figures of the verification document (section 5.4). On a tree a
-  child's stall longer than a symbol period could reach it with legal input,
-  and no test covers that.
+  stalled link reaches it with legal input, and ``tree_stall_pilot`` fails
+  on it (section 3).
 * The outputs ``cmac_*_next`` of nkr_gram_cmac and ``out_valid`` of
   nkr_inv_stage are driven through logic after their last register, but
   ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
   optimistic for a layout of those modules alone.
-* The bind gap of the interface datasheet (section 4.6), 16 cycles from a
-  pilot's last beat, is stated and checked for one chip only, where
-  ``dl_bind_gap`` measured the change to the new pilot (verification
-  document, section 5.5). While cover_all_wait was written, a downlink
-  symbol taken about 30 cycles after the last pilot beat on the tree
-  a16_l4_c2 was answered NO_WEIGHTS on every beat, which the one-chip figure
-  does not explain, and no tree build was run against the rule. The
-  downlink model binds a pilot at its last RE, so a test must keep its
-  downlink symbols 16 cycles or more behind a pilot.
+* The bind gap of the interface datasheet (section 4.6) is checked on one
+  chip and on trees of two and four 16-antenna chips whose chips all take
+  the pilot's beats in the same cycles. A child that takes its pilot later
+  than the root is not covered. While cover_all_wait was written, a
+  downlink symbol taken about 30 cycles after the first pilot's last beat on
+  a16_l4_c2 was answered NO_WEIGHTS on every beat. ``dl_bind_gap`` did not
+  reproduce this on the present RTL with the range, bundle size, dropped
+  Gram frames and held outputs of that test (verification document, section
+  5.5). The downlink model binds a pilot at its last RE, so a test must keep
+  its downlink symbols 16 cycles or more behind a pilot.
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
 * Every cover point is reached and every unit meets the line and branch

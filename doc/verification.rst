@@ -405,7 +405,12 @@ dl_bind_gap         a downlink symbol taken 1 to 16 cycles after the last beat o
                     gap of the interface datasheet (section 4.6), the
                     generation before superseded (zeros with GEN_MISM), pinned
                     by a held symbol (its weights) and absent after a core
-                    reset (NO_WEIGHTS) (a16_l4_c1 and a64_l16_c1)
+                    reset (NO_WEIGHTS) (a16_l4_c1 and a64_l16_c1); on the
+                    trees a16_l4_c2 and a16_l4_c4 the probe goes to the root
+                    and every chip's beats are compared with the model of the
+                    whole array, and the first pilot after the reset is
+                    probed at the rule's gap while chip 1's Gram frames are
+                    dropped for 3,000 cycles and every downlink output is held
 dl_overlap          a downlink symbol across an uplink data burst and the next
                     pilot burst over 168 PRBs, weight-ready time of the pilot,
                     no input stall, downlink throughput with the array free and
@@ -457,6 +462,15 @@ cover_all_wait      the child's Gram frames dropped on its upward line for
                     bundle wait and load their weights while the next pilot
                     writes its estimates, every output against the model
                     (a16_l4_c2)
+tree_stall_pilot    the root's downward line to chip 1 cut for 36,672 cycles from
+                    the first inverse frame of pilot A (symbol 12), with a data
+                    symbol of two REs a bundle on symbol 13 and pilot B and its
+                    data symbol on symbols 0 and 1 of the next slot, all at
+                    their symbol periods, and CFG_BTO, CFG_CTO and CFG_MTO at
+                    65,535, so that B supersedes A while chip 1 still waits
+                    for A's weights; every data RE against the model, then a
+                    clean slot (2-PRB bundles on seed 1, 1-PRB on seed 2,
+                    a16_l4_c2); fails, listed in known_failures.txt
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)
@@ -668,11 +682,14 @@ dl_overlap        2 of 2  weight ready 612 cycles, no input stall
 dl_calib          2 of 2  held beat taken with the ROLE write, 38 REs
                           taken with the output held at 16 antennas and
                           26 at 64 (the bound)
-dl_bind_gap       2 of 2  the symbol binds the new pilot from a gap of 9
-                          cycles on a16_l4_c1 and a64_l16_c1 (rule 16),
-                          below it the generation before, zeros with
-                          GEN_MISM when superseded, its weights when
-                          pinned and NO_WEIGHTS after a core reset
+dl_bind_gap       4 of 4  the symbol binds the new pilot from a gap of 9
+                          cycles on a16_l4_c1, a64_l16_c1, a16_l4_c2 and
+                          a16_l4_c4 (rule 16), below it the generation
+                          before, zeros with GEN_MISM when superseded,
+                          its weights when pinned and NO_WEIGHTS after a
+                          core reset; on the trees the first pilot after
+                          the reset bound at 16 cycles with none of its
+                          bundles valid on the root
 tree_dl_leakage   2 of 2  leakage -62.0 dB on two chips and -61.4 dB on
                           four, worst of four conditions at K = 4;
                           tree_dl_leakage_full (1 of 1) -52.5 dB on four
@@ -711,8 +728,19 @@ transfer ends. With the output held, dl_calib saw 38 REs taken at 16 antennas
 and 26 at 64, the bound of the interface datasheet (section 4.6), and 32 and
 24 REs taken before the first output beat of a symbol with the output free.
 
-dl_bind_gap was also run on seed 2 of both builds outside make, with the
-same changeover at 9 cycles. It was not run at 32 or 128 antennas.
+dl_bind_gap was also run on seed 2 of both one-chip builds outside make,
+with the same changeover at 9 cycles. It was not run at 32 or 128 antennas.
+On the trees the change to the new pilot lies at the same gap from the
+root's last pilot beat. It does not move with the Gram frames of the first
+pilot after the reset, which chip 1's upward line drops for 3,000 cycles, so
+the probe binds the pilot long before the root's inverse comes back and then
+waits for its weights. The NO_WEIGHTS answer of the known issues (section 4)
+was not reproduced. Runs outside make on a16_l4_c2 with the range and bundle
+size of cover_all_wait (``+bind_p=1 +bind_first=0 +bind_prbs=48``) and the
+first probe at 30 and 16 cycles (``+reset_gap``) bound the pilot with the
+Gram frames dropped, with the outputs held, and with neither. A search up to
+2,000 cycles (``+bind_rule=2000``) found the same changeover at 9 cycles on
+a16_l4_c2.
 
 5.6 Tree results
 ----------------
@@ -775,6 +803,22 @@ see whether the middle chip had started streaming the cut packet. In
 tree_stale_epoch the parent dropped the kept detector frame for its old
 source epoch and the leaf dropped the kept inverse frame for its old
 destination epoch, with no CRC error.
+
+tree_stall_pilot fails on both of its seeds (``make test-tree_stall_pilot``,
+a16_l4_c2) and is listed in ``dv/tests/known_failures.txt``. The cut started
+332 cycles after the first beat of pilot A on seed 1 (284 on seed 2) and
+ended about 1,900 cycles after pilot B started. The root's port to chip 1
+took every inverse frame of A before its window filled, so every bundle of A
+was valid on the root and none on chip 1 when B started. Chip 1 then freed
+A's slots. It counted 8 of its 12 bundles valid on seed 1 and 16 of 24 on
+seed 2, none of them A's, and raised GEN_MISM. Its partials of A's data REs
+carried GEN_MISM, so all 8 of them (16 on seed 2) left the root as zeros
+with INVALID after about 17,700 cycles, where the model detects them, and
+UL_RE_FLAG counted them. The inverse frames of B followed those of A on the
+line, and B's bundles were ready on chip 1 at most 2,199 cycles after their
+last pilot beat (2,314 on seed 2), about 37,300 cycles after A's last pilot
+beat and well inside CFG_BTO. Every RE of B's data symbol and of the clean
+slot was exact.
 
 The two-chip 128-antenna tree and the 128-antenna chip gave the same uplink
 digest (7cd86aeede4aa3bd in tree_identity) and every downlink beat of both

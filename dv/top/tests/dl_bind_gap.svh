@@ -556,6 +556,7 @@ task automatic bind_tree_trial(ref int sym, input string kind, input int target,
   int            drop = BIND_TREE_DROP;
   bit            hold;
   int            waiting = 0;
+  string         verdict;
 
   trial        = new();
   trial.kind   = kind;
@@ -666,14 +667,15 @@ task automatic bind_tree_trial(ref int sym, input string kind, input int target,
     end
     if (!chip_new) all_new = 1'b0;
     if (!chip_old) all_old = 1'b0;
-    chips = {chips, $sformatf(" chip %0d %s", c, chip_new ? "new" : chip_old ? "before" : "neither")};
+    verdict = chip_new ? "new" : chip_old ? "before" : "neither";
+    chips = {chips, $sformatf(", chip %0d %s", c, verdict)};
   end
   trial.outcome = all_new ? BIND_NEW : all_old ? BIND_OLD : BIND_NONE;
   trial.zeroed  = zeroed;
+  verdict = trial.outcome == BIND_NEW ? "new pilot" :
+      trial.outcome == BIND_OLD ? "generation before" : "neither";
   $display("DL_BIND %-10s gap %4d (target %4d)  %s%s, %0d REs zeroed over all chips, %0d bundles not valid on the root at the probe",
-           kind, trial.gap, target,
-           trial.outcome == BIND_NEW ? "new pilot" :
-           trial.outcome == BIND_OLD ? "generation before" : "neither", chips, zeroed, waiting);
+           kind, trial.gap, target, verdict, chips, zeroed, waiting);
   if (hold && waiting < env.bundle_count())
     env.fail($sformatf("%0d of %0d bundles were valid on the root before the probe",
                        env.bundle_count() - waiting, env.bundle_count()));
@@ -712,6 +714,7 @@ task automatic bind_gap_tree();
   int            trials = 0;
   int            olds = 0;
   bit            reset_old = 1'b0;
+  string         reset_verdict;
   bit [31:0]     v;
 
   tree_start("dl_bind_gap", 2_000_000);
@@ -798,12 +801,13 @@ task automatic bind_gap_tree();
   tree_dl_drain(20000);
   env.check_accuracy("data slot");
 
+  reset_verdict = reset_old ? "no generation" : "the pilot";
   $display("FIGURES dl_bind_gap: probes bind the new pilot from a gap of %0d cycles, rule %0d cycles, %0d trials, %0d bound the generation before, probe after the reset at gap %0d bound %s",
-           new_gap, rule, trials, olds, reset_gap, reset_old ? "no generation" : "the pilot");
+           new_gap, rule, trials, olds, reset_gap, reset_verdict);
   if (bind_tree_stray != 0) env.fail($sformatf("%0d downlink beats of no probe", bind_tree_stray));
   tree_apb[0].rd(REG_ERR, v);
   if (reset_old && v[ERR_NO_WEIGHTS] != 1'b1) env.fail("root ERR lacks NO_WEIGHTS");
-  tree_check_chips((1 << ERR_NO_WEIGHTS) | (1 << ERR_GEN_MISM));
+  tree_check_chips((1 << ERR_NO_WEIGHTS) | (1 << ERR_GEN_MISM) | (1 << TREE_ERR_REPLAY));
   tree_finish(1'b0);
 endtask
 

@@ -72,7 +72,7 @@ task automatic test_tree_stall_pilot();
   int        bundle_sc;
   int        sfn;
   int        slot;
-  int        pending[CHIPS];
+  int        pending[4];
   longint    t0;
   longint    b_start;
   bit [31:0] ok;
