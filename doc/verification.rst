@@ -738,7 +738,8 @@ waits for its weights. The NO_WEIGHTS answer of the known issues (section 4)
 was not reproduced. Runs outside make on a16_l4_c2 with the range and bundle
 size of cover_all_wait (``+bind_p=1 +bind_first=0 +bind_prbs=48``) and the
 first probe at 30 and 16 cycles (``+reset_gap``) bound the pilot with the
-Gram frames dropped, with the outputs held, and with neither. A search up to
+Gram frames dropped and the outputs held, with each of the two alone, and
+with neither. A search up to
 2,000 cycles (``+bind_rule=2000``) found the same changeover at 9 cycles on
 a16_l4_c2.
 
@@ -1332,4 +1333,8 @@ The tests dl_bind_gap and close_pilots came after that run and are not in
 its figures. Their four CI runs took 39 s (a16_l4_c1, coverage build), 42 s
 and twice 16 s (a64_l16_c1) of CPU time through ``make test-<test>`` on a
 machine loaded about one and a half times over its cores, about two CPU
-minutes in all.
+minutes in all. The tree runs of dl_bind_gap and the two runs of
+tree_stall_pilot came later still. They took 46 s (a16_l4_c2, coverage
+build), 80 s (a16_l4_c4), 31 s and 33 s (tree_stall_pilot, a16_l4_c2,
+coverage build) of CPU time through ``make test-<test>``, about three CPU
+minutes in all, and the one-chip runs of dl_bind_gap took 35 s and 41 s.
