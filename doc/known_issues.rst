@@ -75,8 +75,9 @@ wst:1:2)                                  is freed as soon as it turns valid, so
 1 and 2)                                  cut for 36,672 cycles from pilot A's
                                           first inverse frame, so pilot B
                                           arrives while chip 1 still waits for
-                                          every inverse frame of A. Chip 1 frees
-                                          A's slots, counts none of A's bundles
+                                          every inverse frame of A. Chip 1 makes
+                                          A's bundles valid and frees each slot
+                                          at once, because B has superseded A,
                                           and raises GEN_MISM, and every data RE
                                           of A leaves the root as zeros with
                                           INVALID, where the weights come well

@@ -810,9 +810,12 @@ a16_l4_c2) and is listed in ``dv/tests/known_failures.txt``. The cut started
 332 cycles after the first beat of pilot A on seed 1 (284 on seed 2) and
 ended about 1,900 cycles after pilot B started. The root's port to chip 1
 took every inverse frame of A before its window filled, so every bundle of A
-was valid on the root and none on chip 1 when B started. Chip 1 then freed
-A's slots. It counted 8 of its 12 bundles valid on seed 1 and 16 of 24 on
-seed 2, none of them A's, and raised GEN_MISM. Its partials of A's data REs
+was valid on the root and none on chip 1 when B started. Chip 1 kept A's
+slots while their inverse frames were on the line and made every bundle of A
+valid (its weight-ready monitor counted 12 of 12 on seed 1 and 24 of 24 on
+seed 2, the last 37,276 cycles after the pilot), but it freed each slot as
+soon as it turned valid, because B had superseded A and no load port held
+it, and raised GEN_MISM. Its partials of A's data REs
 carried GEN_MISM, so all 8 of them (16 on seed 2) left the root as zeros
 with INVALID after about 17,700 cycles, where the model detects them, and
 UL_RE_FLAG counted them. The inverse frames of B followed those of A on the
