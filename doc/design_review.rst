@@ -350,3 +350,27 @@ the fix and the test or run that covers each.
        fix); make test-wst_unopened, test-generations, test-missed_bundle,
        test-tree_reset_recover and test-tree_child_reset pass with the
        hold.
+   * - C-09
+     - With legal input on a tree, a child's downward line stalled across
+       the next pilot (36,672 cycles, CFG_BTO at 65,535) lets pilot B
+       supersede A while the child still waits for A's inverse. The child
+       frees each slot of A as soon as it turns valid, and A's data REs
+       leave the root as zeros with INVALID where the model detects them.
+     - high
+     - Not fixed in this release. The store cannot see from its ports that
+       data REs of a superseded generation still wait in the input FIFO, so
+       the fix is an uplink pin, bound when a data symbol's first RE enters
+       the FIFO and released after its last RE is loaded, like the downlink
+       pins (known issues, section 4).
+     - make test-tree_stall_pilot (a16_l4_c2, seeds 1 and 2), a listed
+       failure.
+   * - C-10
+     - The interface datasheet did not say how soon after a pilot's last
+       beat a downlink symbol binds that pilot, on one chip or on a tree.
+     - low
+     - Section 4.6 of the interface datasheet gives the bind gap of 16
+       cycles, counted at the root from the last beat of the pilot's last
+       RE, and what a symbol taken earlier receives. The change was
+       measured at 9 cycles on one chip and on trees of two and four.
+     - make test-dl_bind_gap (a16_l4_c1, a64_l16_c1, a16_l4_c2,
+       a16_l4_c4).
