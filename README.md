@@ -51,7 +51,7 @@ The state of each part is given below. What does not yet work is listed in
 | --- | --- |
 | ing, che, wst, gram, inv, wgen, mac, post, seq, link, dl | built, unit tests pass (`make test`) except the listed step of wst whose superseded bundle is freed before its waiting load asks again (`doc/known_issues.rst`, section 4) |
 | one-chip uplink | every top-level test passes bit for bit against the model, at one RE every four cycles |
-| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a core reset of a child or of the root, after which the next slot has every bundle valid on every chip; four 64-antenna chips have every bundle valid at CFG_BTO 983 and their weights within 958 cycles of the 983-cycle deadline, timed exactly |
+| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a core reset of a child or of the root, after which the next slot has every bundle valid on every chip, but not when a child's downward line stalls across the next pilot (`tree_stall_pilot`, a listed failure); four 64-antenna chips have every bundle valid at CFG_BTO 983 and their weights within 958 cycles of the 983-cycle deadline, timed exactly |
 | downlink | every beat matches the downlink model on one chip and on trees of two and four chips, at one RE every four cycles with the array free |
 
 ## Documents
