@@ -234,7 +234,7 @@ module at full size. The cell counts below are those of the flow's synthesis
 | seq | 25,241 | 14,818 | full size, finished (below) |
 | wst | 147,241 (`make synth-wst`, which keeps no module) | 33,610 | 16_4_2; stopped in global placement |
 | mac, one complex MAC (mac_cmac) | 9,593 | | full size, finished (below) |
-| gram, one complex MAC (gram_cmac) | 10,740 | | full size; detailed routing not finished (below) |
+| gram, one complex MAC (gram_cmac) | 10,740 | | full size, finished (below) |
 | wgen | 135,438 | 57,731 | not laid out, too large at the smallest build |
 | ing | 109,946 | 107,858 | not laid out, keeps 16 lanes and has no lane module |
 | post | 262,425 | 138,068 | not laid out, no replicated module |
@@ -245,10 +245,10 @@ module at full size. The cell counts below are those of the flow's synthesis
 | che, one despread lane (che_dsp_lane) | 7,850 | | full size, finished (below) |
 | dl, gram, che, mac whole | | not measured | |
 
-Five layouts reached the finish stage on this release: one complex MAC of
+Six layouts reached the finish stage on this release: one complex MAC of
 mac on the RTL of f75a86b, one estimate component, one residual term and
-one despread lane of che on the RTL of 3681c88, and seq whole at full size
-on the RTL of 4c09dca. Their figures are given below, as `syn/pnr_row.py`
+one despread lane of che on the RTL of 3681c88, seq whole at full size
+on the RTL of 4c09dca and one complex MAC of gram on the RTL of 8cd8eb0. Their figures are given below, as `syn/pnr_row.py`
 wrote them. The slack is that of the routed and extracted design with
 propagated clocks, the worst over both clocks where the unit has two.
 
@@ -258,6 +258,7 @@ propagated clocks, the worst over both clocks where the unit has two.
 | che_est_comp | 64_16_273 | 5,516 | 647 | 41 % | +669.2 / +1331.1 | +18.5 / +14.4 | 0 | 0 | 13 min | 2.1 GB | `make pnr PNR_UNIT=che_est_comp PNR_BUILD=64_16_273` |
 | che_resid_scale | 64_16_273 | 8,937 | 1,076 | 41 % | +634.5 / +1312.8 | +39.4 / +14.3 | 0 | 0 | 21 min | 2.9 GB | `make pnr PNR_UNIT=che_resid_scale PNR_BUILD=64_16_273` |
 | che_dsp_lane | 64_16_273 | 8,188 | 975 | 41 % | +403.4 / +1202.7 | +27.3 / +8.6 | 0 | 0 | 18 min | 3.2 GB | `make pnr PNR_UNIT=che_dsp_lane PNR_BUILD=64_16_273` |
+| gram_cmac | 64_16_273 | 11,157 | 1,314 | 41 % | +345.7 / +1087.1 | +35.8 / +17.5 | 0 | 0 | 22 min | 3.4 GB | `make pnr PNR_UNIT=gram_cmac PNR_BUILD=64_16_273` |
 | seq | 64_16_273 | 34,187 | 4,035 | 47 % | +141.8 / +505.0 | +65.7 / +5.0 | 0 | 0 | 82 min | 8.8 GB | `make pnr PNR_UNIT=seq PNR_BUILD=64_16_273` |
 
 In the layout of mac_cmac the clock tree stage met setup by +523 ps and hold
@@ -301,17 +302,15 @@ Detailed routing peaked at 8.8 GB. The last finished layout of seq before this o
 was on an older RTL (24,333 cells, +118 ps setup, +2.9 ps hold).
 
 One complex MAC of gram (gram_cmac, one of the 120 off-diagonal entries of
-the 16-layer Gram array) was laid out on the same RTL and had not finished
-on this release. It passed clock tree synthesis with +342.8 ps setup after
-inserting 11 hold buffers at 55 endpoints, and global routing with
-+294.8 ps setup and +15.7 ps hold (the flow's metrics, the worst over both
-corners with estimated parasitics). Its detailed routing was stopped once,
-to keep the two runs within 8 GB together, at 90 % of its second
-iteration with 370 violations, and the resumed run from the global route
-ended in pin access when the session's processes ended, so no layout figure
-is given. Note that its outputs leave through the
-accumulator add with the 150 ps register budget, which is optimistic
-(Known Issues).
+the 16-layer Gram array) was laid out on the RTL of 8cd8eb0 with two
+routing threads. Its clock tree stage found 55 endpoints with hold
+violations and inserted 11 hold buffers. Detailed routing began with 1,399
+violations and ended with none after four iterations, where the earlier
+attempt had been stopped in its second iteration. The worst setup path runs
+from the `cmac_first_s3` input through the accumulator add to the
+`cmac_re_next` output. That output leaves through logic after the last
+register but gets the 150 ps register budget, which is optimistic (Known
+Issues).
 
 ## Gate-level checks
 
