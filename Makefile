@@ -387,18 +387,21 @@ PNR_TOP_gram_cmac        := nkr_gram_cmac
 PNR_PARAMS_gram_cmac     := DIAG 0
 PNR_TOP_mac_cmac         := nkr_mac_cmac
 PNR_TOP_inv_stage        := nkr_inv_stage
+PNR_PARAMS_inv_stage      = N $(pnr_layers) ROW_W $(PNR_ROW_W_$(pnr_layers)) GRP_W $(PNR_GRP_W_$(pnr_layers))
 PNR_TOP_inv_upd          := nkr_inv_upd
 
 # Self-contained stages of units that hold no replicated module small enough
 PNR_TOP_ing_align        := nkr_ing_align
 PNR_TOP_ing_fifo         := nkr_ing_fifo
+PNR_TOP_ing_frame        := nkr_ing_frame
+PNR_TOP_link_rx          := nkr_link_rx
 PNR_TOP_post_merge       := nkr_post_merge
 PNR_TOP_post_pack        := nkr_post_pack
 PNR_TOP_post_scale       := nkr_post_scale
 PNR_TOP_wgen_in          := nkr_wgen_in
+PNR_TOP_wgen_ld          := nkr_wgen_ld
 PNR_TOP_wgen_row         := nkr_wgen_row
 PNR_TOP_wgen_wb          := nkr_wgen_wb
-PNR_PARAMS_inv_stage      = N $(pnr_layers) ROW_W $(PNR_ROW_W_$(pnr_layers)) GRP_W $(PNR_GRP_W_$(pnr_layers))
 
 # Row and group index widths of inv by layers, as nkr_inv derives them
 PNR_ROW_W_4  := 2

@@ -218,37 +218,67 @@ measured.
 ## Layout
 
 `make pnr PNR_UNIT=<unit> PNR_BUILD=<antennas>_<layers>_<prbs>` places and
-routes one unit, or one replicated module of a unit (`PNR_UNIT=mac_cmac`,
-`inv_stage`, `che_dsp_lane` and the others listed in the Makefile), through
-detailed routing and the finish stage, from the one `syn/config.mk` and
-`syn/nkr.sdc` of synthesis, and `syn/pnr_row.py` reads the flow's reports
-into a table row, failing on any missing or unparsed report. A layout should
-stay near or below 50,000 cells, so a unit is laid out at full size where it
-fits, otherwise at the smallest legal build (16 antennas, 4 layers, 2 PRBs),
-and a unit that keeps 16 lanes at every build by its largest replicated
-module at full size. The cell counts below are those of the flow's synthesis
-(`make pnr-size`), flat, on this release's RTL.
+routes one unit, or one replicated module or self-contained stage of a unit
+(`PNR_UNIT=mac_cmac`, `dl_lane`, `inv_upd`, `link_tx` and the others listed
+in the Makefile), through detailed routing and the finish stage, from the
+one `syn/config.mk` and `syn/nkr.sdc` of synthesis, and `syn/pnr_row.py`
+reads the flow's reports into a table row, failing on any missing or
+unparsed report. A layout should stay near or below 50,000 cells, so a unit
+is laid out at full size where it fits, otherwise at the smallest legal
+build (16 antennas, 4 layers, 2 PRBs), and where even that is too large by
+its largest replicated module, or by a stage of its own, at full size. A
+stage keeps the port names of the unit where its ports are unit ports, so
+`syn/nkr.sdc` gives them the unit's budgets, and a small top in
+`syn/pnr_<name>.v` renames them where the stage does not.
+
+The cell counts below are those of the flow's synthesis (`make pnr-size`),
+flat. The stages and gram at 16_4_2 were measured on the RTL of 8cd8eb0,
+and the other counts on earlier RTL of this release.
 
 | unit or module | cells at full size | cells at 16_4_2 | what is laid out |
 | --- | --- | --- | --- |
-| seq | 25,241 | 14,818 | full size, finished (below) |
-| wst | 147,241 (`make synth-wst`, which keeps no module) | 33,610 | 16_4_2; stopped in global placement |
-| mac, one complex MAC (mac_cmac) | 9,593 | | full size, finished (below) |
-| gram, one complex MAC (gram_cmac) | 10,740 | | full size, finished (below) |
-| wgen | 135,438 | 57,731 | not laid out, too large at the smallest build |
-| ing | 109,946 | 107,858 | not laid out, keeps 16 lanes and has no lane module |
-| post | 262,425 | 138,068 | not laid out, no replicated module |
-| link, one tree port (`syn/pnr_link_port.v`) | 55,354 | | not laid out, stopped at floorplan |
-| inv, one elimination step (inv_stage) | 103,475 | 91,788 | not laid out, too large |
-| che, one estimate component (che_est_comp) | 5,158 | | full size, finished (below) |
-| che, one residual term (che_resid_scale) | 8,437 | | full size, finished (below) |
-| che, one despread lane (che_dsp_lane) | 7,850 | | full size, finished (below) |
-| dl, gram, che, mac whole | | not measured | |
+| seq | 25,241 | 14,818 | whole at full size, finished |
+| wst | 147,241 (`make synth-wst`) | 33,610 | whole at 16_4_2, missed after two attempts |
+| mac | not measured, 256 complex MACs | not measured, 64 complex MACs | one complex MAC |
+| mac, one complex MAC (mac_cmac) | 9,593 | | full size, finished |
+| gram | not measured | 190,720 | one complex MAC |
+| gram, one complex MAC (gram_cmac) | 10,740 | | full size, finished |
+| che | not measured | not measured | three replicated modules |
+| che, one estimate component (che_est_comp) | 5,158 | | full size, finished |
+| che, one residual term (che_resid_scale) | 8,437 | | full size, finished |
+| che, one despread lane (che_dsp_lane) | 7,850 | | full size, finished |
+| dl | 417,126 | not measured, 16 lanes at every build | one antenna lane |
+| dl, one antenna lane (dl_lane) | 17,931 | | full size, finished |
+| inv, one elimination step (inv_stage) | 103,475 | 91,788 | one update of a step |
+| inv, one update of a step (inv_upd) | 21,831 | | full size |
+| link | 160,087 | not measured | the transmit side of one port |
+| link, one tree port (`syn/pnr_link_port.v`) | 55,354 | | not laid out |
+| link, transmit side of a port (`syn/pnr_link_tx.v`) | 14,094 | | full size |
+| link, receive buffer of a channel (link_rxq) | 9,841 | | not laid out |
+| link, transmit staging of a channel (link_txq) | 6,795 | | not laid out |
+| link, receive pipeline (link_rx) | 5,551 | | not laid out |
+| link, port control (link_ctl) | 1,623 | | not laid out |
+| wgen | 135,438 | 57,731 | the inverse intake |
+| wgen, row issue (wgen_row) | 58,186 | 23,793 | not laid out |
+| wgen, write-back (wgen_wb) | 54,595 | 22,189 | not laid out |
+| wgen, inverse intake (wgen_in) | 15,422 | | full size |
+| wgen, weight loads (wgen_ld) | 3,767 | | not laid out |
+| ing | 109,946 | 107,858 | the gain alignment |
+| ing, power meter (ing_power) | 58,537 | 58,537 | not laid out |
+| ing, input FIFO (ing_fifo) | 30,333 | | not laid out |
+| ing, gain alignment (ing_align) | 11,895 | | full size, stopped in clock tree synthesis |
+| ing, framing (ing_frame) | 5,461 | | not laid out |
+| post | 262,425 | 138,068 | the detector frame packing |
+| post, scale (post_scale) | 140,405 | 37,812 | not laid out |
+| post, detector frame packing (post_pack) | 24,428 | | full size |
+| post, merge (post_merge) | 15,534 | | not laid out |
+| post, unpacking (post_unpack) | 3,210 | | not laid out |
 
-Six layouts reached the finish stage on this release: one complex MAC of
+Seven layouts reached the finish stage on this release: one complex MAC of
 mac on the RTL of f75a86b, one estimate component, one residual term and
-one despread lane of che on the RTL of 3681c88, seq whole at full size
-on the RTL of 4c09dca and one complex MAC of gram on the RTL of 8cd8eb0. Their figures are given below, as `syn/pnr_row.py`
+one despread lane of che on the RTL of 3681c88, seq whole at full size on
+the RTL of 4c09dca, and one complex MAC of gram and one antenna lane of dl
+on the RTL of 8cd8eb0. Their figures are given below, as `syn/pnr_row.py`
 wrote them. The slack is that of the routed and extracted design with
 propagated clocks, the worst over both clocks where the unit has two.
 
@@ -259,6 +289,7 @@ propagated clocks, the worst over both clocks where the unit has two.
 | che_resid_scale | 64_16_273 | 8,937 | 1,076 | 41 % | +634.5 / +1312.8 | +39.4 / +14.3 | 0 | 0 | 21 min | 2.9 GB | `make pnr PNR_UNIT=che_resid_scale PNR_BUILD=64_16_273` |
 | che_dsp_lane | 64_16_273 | 8,188 | 975 | 41 % | +403.4 / +1202.7 | +27.3 / +8.6 | 0 | 0 | 18 min | 3.2 GB | `make pnr PNR_UNIT=che_dsp_lane PNR_BUILD=64_16_273` |
 | gram_cmac | 64_16_273 | 11,157 | 1,314 | 41 % | +345.7 / +1087.1 | +35.8 / +17.5 | 0 | 0 | 22 min | 3.4 GB | `make pnr PNR_UNIT=gram_cmac PNR_BUILD=64_16_273` |
+| dl_lane | 64_16_273 | 19,099 | 2,244 | 41 % | +335.2 / +1239.8 | +63.4 / +31.4 | 0 | 0 | 29 min | 5.3 GB | `make pnr PNR_UNIT=dl_lane PNR_BUILD=64_16_273` |
 | seq | 64_16_273 | 34,187 | 4,035 | 47 % | +141.8 / +505.0 | +65.7 / +5.0 | 0 | 0 | 82 min | 8.8 GB | `make pnr PNR_UNIT=seq PNR_BUILD=64_16_273` |
 
 In the layout of mac_cmac the clock tree stage met setup by +523 ps and hold
@@ -311,6 +342,38 @@ from the `cmac_first_s3` input through the accumulator add to the
 `cmac_re_next` output. That output leaves through logic after the last
 register but gets the 150 ps register budget, which is optimistic (Known
 Issues).
+
+One antenna lane of dl (dl_lane, one of the 16 lanes of the antenna
+output) was laid out at full size on the RTL of 8cd8eb0 with two routing
+threads. Its clock tree stage found 210 endpoints with hold violations and
+inserted 713 hold buffers, and detailed routing ended with no violation.
+The worst setup path at WC is the multiply from the registered coefficient
+to a product register. The coefficient input is selected in dl_out over the
+beats of an RE, so its 150 ps register budget is optimistic (Known Issues).
+
+### Registered inputs of a unit laid out alone
+
+The port budgets of `syn/nkr.sdc` are given against the ideal clock at the
+port, but after clock tree synthesis every register is clocked through the
+tree, 119 to 140 ps late at WC and 69 to 83 ps at BC in the layout of
+dl_lane. A unit input that reaches a register through little logic, with
+its minimum delay of 20 ps, therefore fails hold by about that insertion
+delay, and the flow adds hold buffers to each such bit on its own. In the
+chip the register that drives the input sits at the same depth of the same
+tree, so these violations come from laying out a unit alone. They stopped
+the layouts below in the clock tree stage, before routing.
+
+| layout | registers | endpoints with hold violations | worst hold before repair, ps | outcome of the clock tree stage |
+| --- | --- | --- | --- | --- |
+| wst at 16_4_2 | 5,981 and 3 RAM macros | 1,162 | -373.0 | the repair grew the area by 18.1 % and left -18.3 ps, then detailed placement failed |
+| ing_align at 64_16_273 | 2,784 | 637 | -198.9 | the repair stopped at the flow's buffer limit after 2,654 hold buffers with -128.6 ps left |
+| link_tx at 64_16_273 | 2,629 and 8 RAM macros | 1,829 | -232.6 | the repair stopped at the buffer limit after 3,279 hold buffers with -146.5 ps left, at the write-data registers of the replay RAM |
+
+A fix belongs in `syn/nkr.sdc`, which the layout shares with synthesis. The
+unit-port delays could be given against a virtual clock whose latency is
+the insertion delay of the tree, so that a unit input is launched as late
+as the register that takes it. That is not done in this release, so these
+layouts are listed as misses (Known Issues).
 
 ## Gate-level checks
 
