@@ -263,22 +263,22 @@ and the other counts on earlier RTL of this release.
 | wgen, write-back (wgen_wb) | 54,595 | 22,189 | not laid out |
 | wgen, inverse intake (wgen_in) | 15,422 | | full size |
 | wgen, weight loads (wgen_ld) | 3,767 | | not laid out |
-| ing | 109,946 | 107,858 | the gain alignment |
+| ing | 109,946 | 107,858 | the framing stage |
 | ing, power meter (ing_power) | 58,537 | 58,537 | not laid out |
 | ing, input FIFO (ing_fifo) | 30,333 | | not laid out |
 | ing, gain alignment (ing_align) | 11,895 | | full size, stopped in clock tree synthesis |
-| ing, framing (ing_frame) | 5,461 | | not laid out |
+| ing, framing (ing_frame) | 5,461 | | full size, finished |
 | post | 262,425 | 138,068 | the detector frame packing |
 | post, scale (post_scale) | 140,405 | 37,812 | not laid out |
 | post, detector frame packing (post_pack) | 24,428 | | full size |
 | post, merge (post_merge) | 15,534 | | not laid out |
 | post, unpacking (post_unpack) | 3,210 | | not laid out |
 
-Seven layouts reached the finish stage on this release: one complex MAC of
+Eight layouts reached the finish stage on this release: one complex MAC of
 mac on the RTL of f75a86b, one estimate component, one residual term and
 one despread lane of che on the RTL of 3681c88, seq whole at full size on
-the RTL of 4c09dca, and one complex MAC of gram and one antenna lane of dl
-on the RTL of 8cd8eb0. Their figures are given below, as `syn/pnr_row.py`
+the RTL of 4c09dca, and one complex MAC of gram, one antenna lane of dl and
+the framing stage of ing on the RTL of 8cd8eb0. Their figures are given below, as `syn/pnr_row.py`
 wrote them. The slack is that of the routed and extracted design with
 propagated clocks, the worst over both clocks where the unit has two.
 
@@ -290,6 +290,7 @@ propagated clocks, the worst over both clocks where the unit has two.
 | che_dsp_lane | 64_16_273 | 8,188 | 975 | 41 % | +403.4 / +1202.7 | +27.3 / +8.6 | 0 | 0 | 18 min | 3.2 GB | `make pnr PNR_UNIT=che_dsp_lane PNR_BUILD=64_16_273` |
 | gram_cmac | 64_16_273 | 11,157 | 1,314 | 41 % | +345.7 / +1087.1 | +35.8 / +17.5 | 0 | 0 | 22 min | 3.4 GB | `make pnr PNR_UNIT=gram_cmac PNR_BUILD=64_16_273` |
 | dl_lane | 64_16_273 | 19,099 | 2,244 | 41 % | +335.2 / +1239.8 | +63.4 / +31.4 | 0 | 0 | 29 min | 5.3 GB | `make pnr PNR_UNIT=dl_lane PNR_BUILD=64_16_273` |
+| ing_frame | 64_16_273 | 7,404 | 1,011 | 47 % | +638.0 / +853.0 | +20.6 / +24.5 | 0 | 0 | 18 min | 2.8 GB | `make pnr PNR_UNIT=ing_frame PNR_BUILD=64_16_273` |
 | seq | 64_16_273 | 34,187 | 4,035 | 47 % | +141.8 / +505.0 | +65.7 / +5.0 | 0 | 0 | 82 min | 8.8 GB | `make pnr PNR_UNIT=seq PNR_BUILD=64_16_273` |
 
 In the layout of mac_cmac the clock tree stage met setup by +523 ps and hold
@@ -350,6 +351,17 @@ inserted 713 hold buffers, and detailed routing ended with no violation.
 The worst setup path at WC is the multiply from the registered coefficient
 to a product register. The coefficient input is selected in dl_out over the
 beats of an RE, so its 150 ps register budget is optimistic (Known Issues).
+
+The framing stage of ing (ing_frame) was laid out at full size on the RTL
+of 8cd8eb0 as the second attempt at ing, after the gain alignment had
+stopped in the clock tree stage (below). Its inputs are the chip's uplink
+stream ports and `seq_sched_class`, so they carry the chip and shared
+budgets of `syn/nkr.sdc`. The clock tree stage found 333 endpoints with
+hold violations and inserted 333 hold buffers, because the chip inputs
+have a minimum delay of 100 ps. The worst setup path at WC runs from
+`seq_sched_class`, with its half-period budget, to the pilot generation
+register. The power meter, the input FIFO and the gain alignment of ing
+are not laid out.
 
 ### Registered inputs of a unit laid out alone
 
