@@ -251,18 +251,18 @@ and the other counts on earlier RTL of this release.
 | dl, one antenna lane (dl_lane) | 17,931 | | full size, finished |
 | inv, one elimination step (inv_stage) | 103,475 | 91,788 | one update of a step |
 | inv, one update of a step (inv_upd) | 21,831 | | full size |
-| link | 160,087 | not measured | the transmit side of one port |
+| link | 160,087 | not measured | two stages of one port, missed after two attempts |
 | link, one tree port (`syn/pnr_link_port.v`) | 55,354 | | not laid out |
-| link, transmit side of a port (`syn/pnr_link_tx.v`) | 14,094 | | full size |
+| link, transmit side of a port (`syn/pnr_link_tx.v`) | 14,094 | | full size, stopped in clock tree synthesis |
 | link, receive buffer of a channel (link_rxq) | 9,841 | | not laid out |
 | link, transmit staging of a channel (link_txq) | 6,795 | | not laid out |
-| link, receive pipeline (link_rx) | 5,551 | | not laid out |
+| link, receive pipeline (link_rx) | 5,551 | | full size, stopped in clock tree synthesis |
 | link, port control (link_ctl) | 1,623 | | not laid out |
-| wgen | 135,438 | 57,731 | the inverse intake |
+| wgen | 135,438 | 57,731 | two stages, missed after two attempts |
 | wgen, row issue (wgen_row) | 58,186 | 23,793 | not laid out |
 | wgen, write-back (wgen_wb) | 54,595 | 22,189 | not laid out |
-| wgen, inverse intake (wgen_in) | 15,422 | | full size |
-| wgen, weight loads (wgen_ld) | 3,767 | | not laid out |
+| wgen, inverse intake (wgen_in) | 15,422 | | full size, stopped in clock tree synthesis |
+| wgen, weight loads (wgen_ld) | 3,767 | | full size, stopped in pin placement |
 | ing | 109,946 | 107,858 | the framing stage |
 | ing, power meter (ing_power) | 58,537 | 58,537 | not laid out |
 | ing, input FIFO (ing_fifo) | 30,333 | | not laid out |
@@ -270,15 +270,16 @@ and the other counts on earlier RTL of this release.
 | ing, framing (ing_frame) | 5,461 | | full size, finished |
 | post | 262,425 | 138,068 | the detector frame packing |
 | post, scale (post_scale) | 140,405 | 37,812 | not laid out |
-| post, detector frame packing (post_pack) | 24,428 | | full size |
+| post, detector frame packing (post_pack) | 24,428 | | full size, finished |
 | post, merge (post_merge) | 15,534 | | not laid out |
 | post, unpacking (post_unpack) | 3,210 | | not laid out |
 
-Eight layouts reached the finish stage on this release: one complex MAC of
+Nine layouts reached the finish stage on this release: one complex MAC of
 mac on the RTL of f75a86b, one estimate component, one residual term and
 one despread lane of che on the RTL of 3681c88, seq whole at full size on
-the RTL of 4c09dca, and one complex MAC of gram, one antenna lane of dl and
-the framing stage of ing on the RTL of 8cd8eb0. Their figures are given below, as `syn/pnr_row.py`
+the RTL of 4c09dca, and one complex MAC of gram, one antenna lane of dl,
+the framing stage of ing and the detector frame packing of post on the RTL
+of 8cd8eb0. Their figures are given below, as `syn/pnr_row.py`
 wrote them. The slack is that of the routed and extracted design with
 propagated clocks, the worst over both clocks where the unit has two.
 
@@ -291,6 +292,7 @@ propagated clocks, the worst over both clocks where the unit has two.
 | gram_cmac | 64_16_273 | 11,157 | 1,314 | 41 % | +345.7 / +1087.1 | +35.8 / +17.5 | 0 | 0 | 22 min | 3.4 GB | `make pnr PNR_UNIT=gram_cmac PNR_BUILD=64_16_273` |
 | dl_lane | 64_16_273 | 19,099 | 2,244 | 41 % | +335.2 / +1239.8 | +63.4 / +31.4 | 0 | 0 | 29 min | 5.3 GB | `make pnr PNR_UNIT=dl_lane PNR_BUILD=64_16_273` |
 | ing_frame | 64_16_273 | 7,404 | 1,011 | 47 % | +638.0 / +853.0 | +20.6 / +24.5 | 0 | 0 | 18 min | 2.8 GB | `make pnr PNR_UNIT=ing_frame PNR_BUILD=64_16_273` |
+| post_pack | 64_16_273 | 26,386 | 3,460 | 42 % | +45.6 / +476.8 | +104.3 / +37.8 | 0 | 0 | 56 min | 7.6 GB | `make pnr PNR_UNIT=post_pack PNR_BUILD=64_16_273` |
 | seq | 64_16_273 | 34,187 | 4,035 | 47 % | +141.8 / +505.0 | +65.7 / +5.0 | 0 | 0 | 82 min | 8.8 GB | `make pnr PNR_UNIT=seq PNR_BUILD=64_16_273` |
 
 In the layout of mac_cmac the clock tree stage met setup by +523 ps and hold
@@ -363,6 +365,16 @@ have a minimum delay of 100 ps. The worst setup path at WC runs from
 register. The power meter, the input FIFO and the gain alignment of ing
 are not laid out.
 
+The detector frame packing of post (post_pack) was laid out at full size
+on the RTL of 8cd8eb0. Its clock tree stage found 3,555 endpoints with hold
+violations and repaired them with 438 hold buffers, on input nets that fan
+out to many registers. The worst setup path at WC runs from the beat
+counter `pack_beat_q` through the beat select to the `post_up_data` output,
+which has half the period as a shared port, and starts 203 ps late at the
+end of the clock tree. The scale stage of post (post_scale, 37,812 cells at
+16_4_2), which holds its products, and the merge and unpacking stages are
+not laid out.
+
 ### Registered inputs of a unit laid out alone
 
 The port budgets of `syn/nkr.sdc` are given against the ideal clock at the
@@ -380,6 +392,21 @@ the layouts below in the clock tree stage, before routing.
 | wst at 16_4_2 | 5,981 and 3 RAM macros | 1,162 | -373.0 | the repair grew the area by 18.1 % and left -18.3 ps, then detailed placement failed |
 | ing_align at 64_16_273 | 2,784 | 637 | -198.9 | the repair stopped at the flow's buffer limit after 2,654 hold buffers with -128.6 ps left |
 | link_tx at 64_16_273 | 2,629 and 8 RAM macros | 1,829 | -232.6 | the repair stopped at the buffer limit after 3,279 hold buffers with -146.5 ps left, at the write-data registers of the replay RAM |
+| link_rx at 64_16_273 | 2,031 | 270 | -188.0 | the repair stopped at the buffer limit after 1,375 hold buffers with -108.6 ps left, at the line input registers |
+
+The line inputs of link_rx carry the names of nkr_link_rx, so that
+layout gave them the 20 ps minimum of unit ports, where the chip ports
+`up_rx_*` of link have 100 ps. It was the second attempt at link and was
+not repeated with a renaming top.
+
+Two other layouts stopped before routing for reasons of their own. In the
+clock tree stage of wgen_in (20,663 cells and 11 RAM macros after
+placement), one of the dummy loads that clock tree synthesis adds to
+balance the tree (`clkload0`) could not be legalized, so detailed placement
+failed before any timing repair. The weight loads of wgen (wgen_ld) have
+7,020 port bits on a die sized for 3,767 cells, and pin placement stopped
+because the die perimeter holds 1,240 pin positions. Both were the two
+attempts at wgen.
 
 A fix belongs in `syn/nkr.sdc`, which the layout shares with synthesis. The
 unit-port delays could be given against a virtual clock whose latency is
