@@ -395,6 +395,7 @@ PNR_TOP_ing_align        := nkr_ing_align
 PNR_TOP_ing_fifo         := nkr_ing_fifo
 PNR_TOP_ing_frame        := nkr_ing_frame
 PNR_TOP_link_rx          := nkr_link_rx
+PNR_TOP_mac_round        := nkr_mac_round
 PNR_TOP_post_merge       := nkr_post_merge
 PNR_TOP_post_pack        := nkr_post_pack
 PNR_TOP_post_scale       := nkr_post_scale

@@ -24,21 +24,19 @@ make synth on the full design               seq, ing, dl, wst and link have
                                             count; che, inv, gram and mac were not
                                             synthesized on this release (README,
                                             Synthesis)
-make pnr                                    five layouts finished on this release
-                                            with no negative slack and no route DRC,
-                                            seq whole at full size, a complex MAC
-                                            of mac (mac_cmac) and an estimate
-                                            component, a residual term and a
-                                            despread lane of che; a complex MAC of
-                                            gram (gram_cmac) had not finished
-                                            detailed routing, with no negative
-                                            slack after global routing; wst at
-                                            16_4_2 stopped in global placement,
-                                            wgen, ing, post, link's tree port and
-                                            inv's elimination step exceed the
-                                            layout size, and the rest of mac, gram
-                                            and che was not laid out (README,
-                                            Layout)
+make pnr                                    eleven layouts finished on this
+                                            release with no negative slack and no
+                                            route DRC, seq whole at full size, a
+                                            complex MAC each of mac and gram, the
+                                            rounding stage of mac at 16_4_2, an
+                                            estimate component, a residual term
+                                            and a despread lane of che, an antenna
+                                            lane of dl, the framing stage of ing,
+                                            the detector frame packing of post and
+                                            one update of an inv elimination step.
+                                            No unit other than seq is laid out
+                                            whole, and the stages that are not are
+                                            listed in the README (README, Layout)
 gate-level simulation of the whole netlist  ``make gate-sim`` passes with two or
                                             three units as gates at a time (seq,
                                             wst, wgen), because nkr_top synthesized
@@ -75,6 +73,31 @@ hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           register-file write data
                                           (``make synth``), all before clock
                                           tree synthesis and hold repair
+layout of wst at 16_4_2                   missed after two attempts, the first
+                                          stopped in global placement and the
+                                          second in the clock tree stage, where
+                                          hold repair at 1,162 endpoints
+                                          (-373 ps) left no room to place
+layouts of link and wgen                  missed after two attempts each, the
+                                          transmit side and the receive pipeline
+                                          of a tree port at the flow's limit of
+                                          hold buffers, wgen_in when a clock
+                                          tree dummy load could not be placed
+                                          and wgen_ld in pin placement with
+                                          7,020 port bits (README, Layout)
+layout of the gain alignment of ing       stopped at the flow's limit of hold
+                                          buffers with -128.6 ps left, and the
+                                          framing stage of ing was laid out as
+                                          the second attempt
+stages not laid out                       ing's power meter (58,537 cells at
+                                          every build) and input FIFO, post's
+                                          scale stage (37,812 at 16_4_2), merge
+                                          and unpacking, wgen's row issue and
+                                          write-back, link's receive buffers,
+                                          transmit staging and port control,
+                                          and the rest of mac, gram, che, inv
+                                          and dl, for lack of time (README,
+                                          Layout)
 ========================================  ==========================================
 
 4. Weaknesses
@@ -121,7 +144,19 @@ are not fixed in this release.
 * The outputs ``cmac_*_next`` of nkr_gram_cmac and ``out_valid`` of
   nkr_inv_stage are driven through logic after their last register, but
   ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
-  optimistic for a layout of those modules alone.
+  optimistic for a layout of those modules alone. The same holds for the
+  coefficient input of nkr_dl_lane, which dl_out selects over the beats,
+  the operands of nkr_inv_upd, which nkr_inv_stage selects from its row
+  registers, and the staged beats and descriptors that nkr_link_tx takes
+  from a RAM read and multiplexers of the port.
+* ``syn/nkr.sdc`` gives the delays of unit ports against the ideal clock.
+  In a unit laid out alone, every register that takes a unit input through
+  little logic then fails hold by the insertion delay of its clock tree
+  (119 to 140 ps at WC in the layout of dl_lane), which the chip does not
+  see because the driving register sits on the same tree. This stopped the
+  layouts of wst, ing_align, link_tx and link_rx in the clock tree stage.
+  Unit-port delays given against a virtual clock with the latency of the
+  tree would remove it, which is a change to the SDC that synthesis shares.
 * The interface datasheet (section 4.6) does not say how soon after a
   pilot's last beat a downlink symbol binds that pilot's generation. A
   downlink symbol taken within about 30 cycles of the last pilot beat was

@@ -233,14 +233,17 @@ stage keeps the port names of the unit where its ports are unit ports, so
 
 The cell counts below are those of the flow's synthesis (`make pnr-size`),
 flat. The stages and gram at 16_4_2 were measured on the RTL of 8cd8eb0,
-and the other counts on earlier RTL of this release.
+and the other counts on earlier RTL of this release. che, dl and mac were
+not synthesized whole for the table, and the synthesis of che at 16_4_2
+was stopped at 2.2 GB to keep memory for the layouts.
 
 | unit or module | cells at full size | cells at 16_4_2 | what is laid out |
 | --- | --- | --- | --- |
 | seq | 25,241 | 14,818 | whole at full size, finished |
 | wst | 147,241 (`make synth-wst`) | 33,610 | whole at 16_4_2, missed after two attempts |
-| mac | not measured, 256 complex MACs | not measured, 64 complex MACs | one complex MAC |
+| mac | not measured, 256 complex MACs | not measured, 64 complex MACs | one complex MAC, and the rounding stage at 16_4_2 |
 | mac, one complex MAC (mac_cmac) | 9,593 | | full size, finished |
+| mac, rounding stage (mac_round) | 40,701 | 10,491 | 16_4_2, finished |
 | gram | not measured | 190,720 | one complex MAC |
 | gram, one complex MAC (gram_cmac) | 10,740 | | full size, finished |
 | che | not measured | not measured | three replicated modules |
@@ -250,7 +253,7 @@ and the other counts on earlier RTL of this release.
 | dl | 417,126 | not measured, 16 lanes at every build | one antenna lane |
 | dl, one antenna lane (dl_lane) | 17,931 | | full size, finished |
 | inv, one elimination step (inv_stage) | 103,475 | 91,788 | one update of a step |
-| inv, one update of a step (inv_upd) | 21,831 | | full size |
+| inv, one update of a step (inv_upd) | 21,831 | | full size, finished |
 | link | 160,087 | not measured | two stages of one port, missed after two attempts |
 | link, one tree port (`syn/pnr_link_port.v`) | 55,354 | | not laid out |
 | link, transmit side of a port (`syn/pnr_link_tx.v`) | 14,094 | | full size, stopped in clock tree synthesis |
@@ -274,13 +277,14 @@ and the other counts on earlier RTL of this release.
 | post, merge (post_merge) | 15,534 | | not laid out |
 | post, unpacking (post_unpack) | 3,210 | | not laid out |
 
-Nine layouts reached the finish stage on this release: one complex MAC of
-mac on the RTL of f75a86b, one estimate component, one residual term and
+Eleven layouts reached the finish stage on this release: one complex MAC
+of mac on the RTL of f75a86b, one estimate component, one residual term and
 one despread lane of che on the RTL of 3681c88, seq whole at full size on
 the RTL of 4c09dca, and one complex MAC of gram, one antenna lane of dl,
-the framing stage of ing and the detector frame packing of post on the RTL
-of 8cd8eb0. Their figures are given below, as `syn/pnr_row.py`
-wrote them. The slack is that of the routed and extracted design with
+the framing stage of ing, the detector frame packing of post, one update
+of an elimination step of inv and the rounding stage of mac on the RTL of
+8cd8eb0. Their figures are given below, as `syn/pnr_row.py` wrote them.
+The slack is that of the routed and extracted design with
 propagated clocks, the worst over both clocks where the unit has two.
 
 | unit | build | cells | area, um^2 | utilization | setup slack WC / BC, ps | hold slack WC / BC, ps | route DRC | unrouted nets | wall time | peak memory | make target |
@@ -293,13 +297,19 @@ propagated clocks, the worst over both clocks where the unit has two.
 | dl_lane | 64_16_273 | 19,099 | 2,244 | 41 % | +335.2 / +1239.8 | +63.4 / +31.4 | 0 | 0 | 29 min | 5.3 GB | `make pnr PNR_UNIT=dl_lane PNR_BUILD=64_16_273` |
 | ing_frame | 64_16_273 | 7,404 | 1,011 | 47 % | +638.0 / +853.0 | +20.6 / +24.5 | 0 | 0 | 18 min | 2.8 GB | `make pnr PNR_UNIT=ing_frame PNR_BUILD=64_16_273` |
 | post_pack | 64_16_273 | 26,386 | 3,460 | 42 % | +45.6 / +476.8 | +104.3 / +37.8 | 0 | 0 | 56 min | 7.6 GB | `make pnr PNR_UNIT=post_pack PNR_BUILD=64_16_273` |
+| inv_upd | 64_16_273 | 22,751 | 2,674 | 41 % | +192.8 / +1149.9 | +58.0 / +24.0 | 0 | 0 | 47 min | 6.1 GB | `make pnr PNR_UNIT=inv_upd PNR_BUILD=64_16_273` |
+| mac_round | 16_4_2 | 10,942 | 1,217 | 41 % | +990.5 / +1447.0 | +37.7 / +18.1 | 0 | 0 | 19 min | 6.0 GB | `make pnr PNR_UNIT=mac_round PNR_BUILD=16_4_2` |
 | seq | 64_16_273 | 34,187 | 4,035 | 47 % | +141.8 / +505.0 | +65.7 / +5.0 | 0 | 0 | 82 min | 8.8 GB | `make pnr PNR_UNIT=seq PNR_BUILD=64_16_273` |
 
 In the layout of mac_cmac the clock tree stage met setup by +523 ps and hold
 by 0.7 ps, and the hold repair and routing that followed left 25.2 ps of
 hold slack at BC. This layout covers one of the 256 copies (16 layers by 16
-lanes) in the array of mac. The rest of mac, with its CSA trees, rounding
-and weight registers, is not laid out.
+lanes) in the array of mac. The rounding stage of mac (mac_round) was laid
+out at 16_4_2, where it rounds four layers, because it holds 40,701 cells
+at full size. Its clock tree stage found 179 endpoints with hold violations
+and inserted 57 hold buffers, and its worst setup path at WC runs from the
+`mac_first_s5` input through the accumulator add.
+The CSA trees and weight registers of mac are not laid out.
 
 The three modules of che are given below with their copies in che at 16
 layers, the hold violations that the clock tree stage of each layout found
@@ -359,21 +369,32 @@ of 8cd8eb0 as the second attempt at ing, after the gain alignment had
 stopped in the clock tree stage (below). Its inputs are the chip's uplink
 stream ports and `seq_sched_class`, so they carry the chip and shared
 budgets of `syn/nkr.sdc`. The clock tree stage found 333 endpoints with
-hold violations and inserted 333 hold buffers, because the chip inputs
-have a minimum delay of 100 ps. The worst setup path at WC runs from
+hold violations at the input registers, whose chip budget has a minimum
+delay of 100 ps against the insertion delay of the tree, and inserted 333
+hold buffers. The worst setup path at WC runs from
 `seq_sched_class`, with its half-period budget, to the pilot generation
 register. The power meter, the input FIFO and the gain alignment of ing
 are not laid out.
 
 The detector frame packing of post (post_pack) was laid out at full size
 on the RTL of 8cd8eb0. Its clock tree stage found 3,555 endpoints with hold
-violations and repaired them with 438 hold buffers, on input nets that fan
-out to many registers. The worst setup path at WC runs from the beat
-counter `pack_beat_q` through the beat select to the `post_up_data` output,
-which has half the period as a shared port, and starts 203 ps late at the
-end of the clock tree. The scale stage of post (post_scale, 37,812 cells at
+violations and repaired them with 438 hold buffers. The worst setup path
+at WC runs from the beat counter `pack_beat_q` through the beat select to
+the `post_up_data` output, which has half the period as a shared port, and
+starts 203 ps late at the end of the clock tree. The scale stage of post (post_scale, 37,812 cells at
 16_4_2), which holds its products, and the merge and unpacking stages are
 not laid out.
+
+One update of an elimination step of inv (inv_upd, three in each of the
+16 steps) was laid out at full size on the RTL of 8cd8eb0. The elimination
+step itself holds 91,788 cells even at 4 layers. The clock tree stage found
+230 endpoints with hold violations and inserted 404 hold buffers. Its
+detailed routing was killed by the kernel in its second iteration when the
+machine ran out of memory, and the flow was resumed from the global route,
+so the row adds the wall time of both parts and gives the larger peak. The
+worst setup path at WC is the 24-bit multiply from the `q` operand register
+to a product register. The other stages of inv, with the reciprocal, the
+row buffers and the output fields, are not laid out.
 
 ### Registered inputs of a unit laid out alone
 
@@ -385,7 +406,9 @@ its minimum delay of 20 ps, therefore fails hold by about that insertion
 delay, and the flow adds hold buffers to each such bit on its own. In the
 chip the register that drives the input sits at the same depth of the same
 tree, so these violations come from laying out a unit alone. They stopped
-the layouts below in the clock tree stage, before routing.
+the layouts below in the clock tree stage, before routing. The first
+attempt at wst had stopped in global placement, so wst is a miss after two
+attempts.
 
 | layout | registers | endpoints with hold violations | worst hold before repair, ps | outcome of the clock tree stage |
 | --- | --- | --- | --- | --- |
@@ -393,6 +416,12 @@ the layouts below in the clock tree stage, before routing.
 | ing_align at 64_16_273 | 2,784 | 637 | -198.9 | the repair stopped at the flow's buffer limit after 2,654 hold buffers with -128.6 ps left |
 | link_tx at 64_16_273 | 2,629 and 8 RAM macros | 1,829 | -232.6 | the repair stopped at the buffer limit after 3,279 hold buffers with -146.5 ps left, at the write-data registers of the replay RAM |
 | link_rx at 64_16_273 | 2,031 | 270 | -188.0 | the repair stopped at the buffer limit after 1,375 hold buffers with -108.6 ps left, at the line input registers |
+
+A fix belongs in `syn/nkr.sdc`, which the layout shares with synthesis. The
+unit-port delays could be given against a virtual clock whose latency is
+the insertion delay of the tree, so that a unit input is launched as late
+as the register that takes it. That is not done in this release, so these
+layouts are listed as misses (Known Issues).
 
 The line inputs of link_rx carry the names of nkr_link_rx, so that
 layout gave them the 20 ps minimum of unit ports, where the chip ports
@@ -407,12 +436,6 @@ failed before any timing repair. The weight loads of wgen (wgen_ld) have
 7,020 port bits on a die sized for 3,767 cells, and pin placement stopped
 because the die perimeter holds 1,240 pin positions. Both were the two
 attempts at wgen.
-
-A fix belongs in `syn/nkr.sdc`, which the layout shares with synthesis. The
-unit-port delays could be given against a virtual clock whose latency is
-the insertion delay of the tree, so that a unit input is launched as late
-as the register that takes it. That is not done in this release, so these
-layouts are listed as misses (Known Issues).
 
 ## Gate-level checks
 
