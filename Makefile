@@ -391,6 +391,7 @@ PNR_PARAMS_inv_stage      = N $(pnr_layers) ROW_W $(PNR_ROW_W_$(pnr_layers)) GRP
 PNR_TOP_inv_upd          := nkr_inv_upd
 
 # Self-contained stages of a unit
+PNR_TOP_gram_read        := nkr_gram_read
 PNR_TOP_ing_align        := nkr_ing_align
 PNR_TOP_ing_fifo         := nkr_ing_fifo
 PNR_TOP_ing_frame        := nkr_ing_frame

@@ -85,6 +85,10 @@ layouts of link and wgen                  missed after two attempts each, the
                                           tree dummy load could not be placed
                                           and wgen_ld in pin placement with
                                           7,020 port bits (README, Layout)
+layout of the estimate reads of gram      stopped in pin placement, 2,989 port
+                                          bits against 2,860 positions on a die
+                                          sized by the utilization of
+                                          ``syn/config.mk``
 layout of the gain alignment of ing       stopped at the flow's limit of hold
                                           buffers with -128.6 ps left, and the
                                           framing stage of ing was laid out as

@@ -246,6 +246,8 @@ was stopped at 2.2 GB to keep memory for the layouts.
 | mac, rounding stage (mac_round) | 40,701 | 10,491 | 16_4_2, finished |
 | gram | not measured | 190,720 | one complex MAC |
 | gram, one complex MAC (gram_cmac) | 10,740 | | full size, finished |
+| gram, estimate reads (gram_read) | 12,998 | | full size, stopped in pin placement |
+| gram, intake of one child (gram_child) | 2,424 | | not laid out |
 | che | not measured | not measured | three replicated modules |
 | che, one estimate component (che_est_comp) | 5,158 | | full size, finished |
 | che, one residual term (che_resid_scale) | 8,437 | | full size, finished |
@@ -435,7 +437,11 @@ balance the tree (`clkload0`) could not be legalized, so detailed placement
 failed before any timing repair. The weight loads of wgen (wgen_ld) have
 7,020 port bits on a die sized for 3,767 cells, and pin placement stopped
 because the die perimeter holds 1,240 pin positions. Both were the two
-attempts at wgen.
+attempts at wgen. The estimate reads of gram (gram_read), tried after the
+complex MAC of gram had finished, stopped in the same way with 2,989 port
+bits against 2,860 positions. A stage of that kind needs a larger die than
+the utilization of `syn/config.mk` gives, which is a setting of synthesis
+and is not changed in this release.
 
 ## Gate-level checks
 
