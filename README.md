@@ -218,38 +218,75 @@ measured.
 ## Layout
 
 `make pnr PNR_UNIT=<unit> PNR_BUILD=<antennas>_<layers>_<prbs>` places and
-routes one unit, or one replicated module of a unit (`PNR_UNIT=mac_cmac`,
-`inv_stage`, `che_dsp_lane` and the others listed in the Makefile), through
-detailed routing and the finish stage, from the one `syn/config.mk` and
-`syn/nkr.sdc` of synthesis, and `syn/pnr_row.py` reads the flow's reports
-into a table row, failing on any missing or unparsed report. A layout should
-stay near or below 50,000 cells, so a unit is laid out at full size where it
-fits, otherwise at the smallest legal build (16 antennas, 4 layers, 2 PRBs),
-and a unit that keeps 16 lanes at every build by its largest replicated
-module at full size. The cell counts below are those of the flow's synthesis
-(`make pnr-size`), flat, on this release's RTL.
+routes one unit, or one replicated module or self-contained stage of a unit
+(`PNR_UNIT=mac_cmac`, `dl_lane`, `inv_upd`, `link_tx` and the others listed
+in the Makefile), through detailed routing and the finish stage, from the
+one `syn/config.mk` and `syn/nkr.sdc` of synthesis, and `syn/pnr_row.py`
+reads the flow's reports into a table row, failing on any missing or
+unparsed report. A layout should stay near or below 50,000 cells, so a unit
+is laid out at full size where it fits, otherwise at the smallest legal
+build (16 antennas, 4 layers, 2 PRBs), and where even that is too large by
+its largest replicated module, or by a stage of its own, at full size. A
+stage keeps the port names of the unit where its ports are unit ports, so
+`syn/nkr.sdc` gives them the unit's budgets, and a small top in
+`syn/pnr_<name>.v` renames them where the stage does not.
+
+The cell counts below are those of the flow's synthesis (`make pnr-size`),
+flat. The stages and gram at 16_4_2 were measured on the RTL of 8cd8eb0,
+and the other counts on earlier RTL of this release. che, dl and mac were
+not synthesized whole for the table, and the synthesis of che at 16_4_2
+was stopped at 2.2 GB to keep memory for the layouts.
 
 | unit or module | cells at full size | cells at 16_4_2 | what is laid out |
 | --- | --- | --- | --- |
-| seq | 25,241 | 14,818 | full size, finished (below) |
-| wst | 147,241 (`make synth-wst`, which keeps no module) | 33,610 | 16_4_2; stopped in global placement |
-| mac, one complex MAC (mac_cmac) | 9,593 | | full size, finished (below) |
-| gram, one complex MAC (gram_cmac) | 10,740 | | full size; detailed routing not finished (below) |
-| wgen | 135,438 | 57,731 | not laid out, too large at the smallest build |
-| ing | 109,946 | 107,858 | not laid out, keeps 16 lanes and has no lane module |
-| post | 262,425 | 138,068 | not laid out, no replicated module |
-| link, one tree port (`syn/pnr_link_port.v`) | 55,354 | | not laid out, stopped at floorplan |
-| inv, one elimination step (inv_stage) | 103,475 | 91,788 | not laid out, too large |
-| che, one estimate component (che_est_comp) | 5,158 | | full size, finished (below) |
-| che, one residual term (che_resid_scale) | 8,437 | | full size, finished (below) |
-| che, one despread lane (che_dsp_lane) | 7,850 | | full size, finished (below) |
-| dl, gram, che, mac whole | | not measured | |
+| seq | 25,241 | 14,818 | whole at full size, finished |
+| wst | 147,241 (`make synth-wst`) | 33,610 | whole at 16_4_2, missed after two attempts |
+| mac | not measured, 256 complex MACs | not measured, 64 complex MACs | one complex MAC, and the rounding stage at 16_4_2 |
+| mac, one complex MAC (mac_cmac) | 9,593 | | full size, finished |
+| mac, rounding stage (mac_round) | 40,701 | 10,491 | 16_4_2, finished |
+| gram | not measured | 190,720 | one complex MAC |
+| gram, one complex MAC (gram_cmac) | 10,740 | | full size, finished |
+| gram, estimate reads (gram_read) | 12,998 | | full size, stopped in pin placement |
+| gram, intake of one child (gram_child) | 2,424 | | not laid out |
+| che | not measured | not measured | three replicated modules |
+| che, one estimate component (che_est_comp) | 5,158 | | full size, finished |
+| che, one residual term (che_resid_scale) | 8,437 | | full size, finished |
+| che, one despread lane (che_dsp_lane) | 7,850 | | full size, finished |
+| dl | 417,126 | not measured, 16 lanes at every build | one antenna lane |
+| dl, one antenna lane (dl_lane) | 17,931 | | full size, finished |
+| inv, one elimination step (inv_stage) | 103,475 | 91,788 | one update of a step |
+| inv, one update of a step (inv_upd) | 21,831 | | full size, finished |
+| link | 160,087 | not measured | two stages of one port, missed after two attempts |
+| link, one tree port (`syn/pnr_link_port.v`) | 55,354 | | not laid out |
+| link, transmit side of a port (`syn/pnr_link_tx.v`) | 14,094 | | full size, stopped in clock tree synthesis |
+| link, receive buffer of a channel (link_rxq) | 9,841 | | not laid out |
+| link, transmit staging of a channel (link_txq) | 6,795 | | not laid out |
+| link, receive pipeline (link_rx) | 5,551 | | full size, stopped in clock tree synthesis |
+| link, port control (link_ctl) | 1,623 | | not laid out |
+| wgen | 135,438 | 57,731 | two stages, missed after two attempts |
+| wgen, row issue (wgen_row) | 58,186 | 23,793 | not laid out |
+| wgen, write-back (wgen_wb) | 54,595 | 22,189 | not laid out |
+| wgen, inverse intake (wgen_in) | 15,422 | | full size, stopped in clock tree synthesis |
+| wgen, weight loads (wgen_ld) | 3,767 | | full size, stopped in pin placement |
+| ing | 109,946 | 107,858 | the framing stage |
+| ing, power meter (ing_power) | 58,537 | 58,537 | not laid out |
+| ing, input FIFO (ing_fifo) | 30,333 | | not laid out |
+| ing, gain alignment (ing_align) | 11,895 | | full size, stopped in clock tree synthesis |
+| ing, framing (ing_frame) | 5,461 | | full size, finished |
+| post | 262,425 | 138,068 | the detector frame packing |
+| post, scale (post_scale) | 140,405 | 37,812 | not laid out |
+| post, detector frame packing (post_pack) | 24,428 | | full size, finished |
+| post, merge (post_merge) | 15,534 | | not laid out |
+| post, unpacking (post_unpack) | 3,210 | | not laid out |
 
-Five layouts reached the finish stage on this release: one complex MAC of
-mac on the RTL of f75a86b, one estimate component, one residual term and
-one despread lane of che on the RTL of 3681c88, and seq whole at full size
-on the RTL of 4c09dca. Their figures are given below, as `syn/pnr_row.py`
-wrote them. The slack is that of the routed and extracted design with
+Eleven layouts reached the finish stage on this release: one complex MAC
+of mac on the RTL of f75a86b, one estimate component, one residual term and
+one despread lane of che on the RTL of 3681c88, seq whole at full size on
+the RTL of 4c09dca, and one complex MAC of gram, one antenna lane of dl,
+the framing stage of ing, the detector frame packing of post, one update
+of an elimination step of inv and the rounding stage of mac on the RTL of
+8cd8eb0. Their figures are given below, as `syn/pnr_row.py` wrote them.
+The slack is that of the routed and extracted design with
 propagated clocks, the worst over both clocks where the unit has two.
 
 | unit | build | cells | area, um^2 | utilization | setup slack WC / BC, ps | hold slack WC / BC, ps | route DRC | unrouted nets | wall time | peak memory | make target |
@@ -258,13 +295,23 @@ propagated clocks, the worst over both clocks where the unit has two.
 | che_est_comp | 64_16_273 | 5,516 | 647 | 41 % | +669.2 / +1331.1 | +18.5 / +14.4 | 0 | 0 | 13 min | 2.1 GB | `make pnr PNR_UNIT=che_est_comp PNR_BUILD=64_16_273` |
 | che_resid_scale | 64_16_273 | 8,937 | 1,076 | 41 % | +634.5 / +1312.8 | +39.4 / +14.3 | 0 | 0 | 21 min | 2.9 GB | `make pnr PNR_UNIT=che_resid_scale PNR_BUILD=64_16_273` |
 | che_dsp_lane | 64_16_273 | 8,188 | 975 | 41 % | +403.4 / +1202.7 | +27.3 / +8.6 | 0 | 0 | 18 min | 3.2 GB | `make pnr PNR_UNIT=che_dsp_lane PNR_BUILD=64_16_273` |
+| gram_cmac | 64_16_273 | 11,157 | 1,314 | 41 % | +345.7 / +1087.1 | +35.8 / +17.5 | 0 | 0 | 22 min | 3.4 GB | `make pnr PNR_UNIT=gram_cmac PNR_BUILD=64_16_273` |
+| dl_lane | 64_16_273 | 19,099 | 2,244 | 41 % | +335.2 / +1239.8 | +63.4 / +31.4 | 0 | 0 | 29 min | 5.3 GB | `make pnr PNR_UNIT=dl_lane PNR_BUILD=64_16_273` |
+| ing_frame | 64_16_273 | 7,404 | 1,011 | 47 % | +638.0 / +853.0 | +20.6 / +24.5 | 0 | 0 | 18 min | 2.8 GB | `make pnr PNR_UNIT=ing_frame PNR_BUILD=64_16_273` |
+| post_pack | 64_16_273 | 26,386 | 3,460 | 42 % | +45.6 / +476.8 | +104.3 / +37.8 | 0 | 0 | 56 min | 7.6 GB | `make pnr PNR_UNIT=post_pack PNR_BUILD=64_16_273` |
+| inv_upd | 64_16_273 | 22,751 | 2,674 | 41 % | +192.8 / +1149.9 | +58.0 / +24.0 | 0 | 0 | 47 min | 6.1 GB | `make pnr PNR_UNIT=inv_upd PNR_BUILD=64_16_273` |
+| mac_round | 16_4_2 | 10,942 | 1,217 | 41 % | +990.5 / +1447.0 | +37.7 / +18.1 | 0 | 0 | 19 min | 6.0 GB | `make pnr PNR_UNIT=mac_round PNR_BUILD=16_4_2` |
 | seq | 64_16_273 | 34,187 | 4,035 | 47 % | +141.8 / +505.0 | +65.7 / +5.0 | 0 | 0 | 82 min | 8.8 GB | `make pnr PNR_UNIT=seq PNR_BUILD=64_16_273` |
 
 In the layout of mac_cmac the clock tree stage met setup by +523 ps and hold
 by 0.7 ps, and the hold repair and routing that followed left 25.2 ps of
 hold slack at BC. This layout covers one of the 256 copies (16 layers by 16
-lanes) in the array of mac. The rest of mac, with its CSA trees, rounding
-and weight registers, is not laid out.
+lanes) in the array of mac. The rounding stage of mac (mac_round) was laid
+out at 16_4_2, where it rounds four layers, because it holds 40,701 cells
+at full size. Its clock tree stage found 179 endpoints with hold violations
+and inserted 57 hold buffers, and its worst setup path at WC runs from the
+`mac_first_s5` input through the accumulator add.
+The CSA trees and weight registers of mac are not laid out.
 
 The three modules of che are given below with their copies in che at 16
 layers, the hold violations that the clock tree stage of each layout found
@@ -301,17 +348,100 @@ Detailed routing peaked at 8.8 GB. The last finished layout of seq before this o
 was on an older RTL (24,333 cells, +118 ps setup, +2.9 ps hold).
 
 One complex MAC of gram (gram_cmac, one of the 120 off-diagonal entries of
-the 16-layer Gram array) was laid out on the same RTL and had not finished
-on this release. It passed clock tree synthesis with +342.8 ps setup after
-inserting 11 hold buffers at 55 endpoints, and global routing with
-+294.8 ps setup and +15.7 ps hold (the flow's metrics, the worst over both
-corners with estimated parasitics). Its detailed routing was stopped once,
-to keep the two runs within 8 GB together, at 90 % of its second
-iteration with 370 violations, and the resumed run from the global route
-ended in pin access when the session's processes ended, so no layout figure
-is given. Note that its outputs leave through the
-accumulator add with the 150 ps register budget, which is optimistic
-(Known Issues).
+the 16-layer Gram array) was laid out on the RTL of 8cd8eb0 with two
+routing threads. Its clock tree stage found 55 endpoints with hold
+violations and inserted 11 hold buffers. Detailed routing began with 1,399
+violations and ended with none after four iterations, where the earlier
+attempt had been stopped in its second iteration. The worst setup path runs
+from the `cmac_first_s3` input through the accumulator add to the
+`cmac_re_next` output. That output leaves through logic after the last
+register but gets the 150 ps register budget, which is optimistic (Known
+Issues).
+
+One antenna lane of dl (dl_lane, one of the 16 lanes of the antenna
+output) was laid out at full size on the RTL of 8cd8eb0 with two routing
+threads. Its clock tree stage found 210 endpoints with hold violations and
+inserted 713 hold buffers, and detailed routing ended with no violation.
+The worst setup path at WC is the multiply from the registered coefficient
+to a product register. The coefficient input is selected in dl_out over the
+beats of an RE, so its 150 ps register budget is optimistic (Known Issues).
+
+The framing stage of ing (ing_frame) was laid out at full size on the RTL
+of 8cd8eb0 as the second attempt at ing, after the gain alignment had
+stopped in the clock tree stage (below). Its inputs are the chip's uplink
+stream ports and `seq_sched_class`, so they carry the chip and shared
+budgets of `syn/nkr.sdc`. The clock tree stage found 333 endpoints with
+hold violations at the input registers, whose chip budget has a minimum
+delay of 100 ps against the insertion delay of the tree, and inserted 333
+hold buffers. The worst setup path at WC runs from
+`seq_sched_class`, with its half-period budget, to the pilot generation
+register. The power meter, the input FIFO and the gain alignment of ing
+are not laid out.
+
+The detector frame packing of post (post_pack) was laid out at full size
+on the RTL of 8cd8eb0. Its clock tree stage found 3,555 endpoints with hold
+violations and repaired them with 438 hold buffers. The worst setup path
+at WC runs from the beat counter `pack_beat_q` through the beat select to
+the `post_up_data` output, which has half the period as a shared port, and
+starts 203 ps late at the end of the clock tree. The scale stage of post (post_scale, 37,812 cells at
+16_4_2), which holds its products, and the merge and unpacking stages are
+not laid out.
+
+One update of an elimination step of inv (inv_upd, three in each of the
+16 steps) was laid out at full size on the RTL of 8cd8eb0. The elimination
+step itself holds 91,788 cells even at 4 layers. The clock tree stage found
+230 endpoints with hold violations and inserted 404 hold buffers. Its
+detailed routing was killed by the kernel in its second iteration when the
+machine ran out of memory, and the flow was resumed from the global route,
+so the row adds the wall time of both parts and gives the larger peak. The
+worst setup path at WC is the 24-bit multiply from the `q` operand register
+to a product register. The other stages of inv, with the reciprocal, the
+row buffers and the output fields, are not laid out.
+
+### Registered inputs of a unit laid out alone
+
+The port budgets of `syn/nkr.sdc` are given against the ideal clock at the
+port, but after clock tree synthesis every register is clocked through the
+tree, 119 to 140 ps late at WC and 69 to 83 ps at BC in the layout of
+dl_lane. A unit input that reaches a register through little logic, with
+its minimum delay of 20 ps, therefore fails hold by about that insertion
+delay, and the flow adds hold buffers to each such bit on its own. In the
+chip the register that drives the input sits at the same depth of the same
+tree, so these violations come from laying out a unit alone. They stopped
+the layouts below in the clock tree stage, before routing. The first
+attempt at wst had stopped in global placement, so wst is a miss after two
+attempts.
+
+| layout | registers | endpoints with hold violations | worst hold before repair, ps | outcome of the clock tree stage |
+| --- | --- | --- | --- | --- |
+| wst at 16_4_2 | 5,981 and 3 RAM macros | 1,162 | -373.0 | the repair grew the area by 18.1 % and left -18.3 ps, then detailed placement failed |
+| ing_align at 64_16_273 | 2,784 | 637 | -198.9 | the repair stopped at the flow's buffer limit after 2,654 hold buffers with -128.6 ps left |
+| link_tx at 64_16_273 | 2,629 and 8 RAM macros | 1,829 | -232.6 | the repair stopped at the buffer limit after 3,279 hold buffers with -146.5 ps left, at the write-data registers of the replay RAM |
+| link_rx at 64_16_273 | 2,031 | 270 | -188.0 | the repair stopped at the buffer limit after 1,375 hold buffers with -108.6 ps left, at the line input registers |
+
+A fix belongs in `syn/nkr.sdc`, which the layout shares with synthesis. The
+unit-port delays could be given against a virtual clock whose latency is
+the insertion delay of the tree, so that a unit input is launched as late
+as the register that takes it. That is not done in this release, so these
+layouts are listed as misses (Known Issues).
+
+The line inputs of link_rx carry the names of nkr_link_rx, so that
+layout gave them the 20 ps minimum of unit ports, where the chip ports
+`up_rx_*` of link have 100 ps. It was the second attempt at link and was
+not repeated with a renaming top.
+
+Two other layouts stopped before routing for reasons of their own. In the
+clock tree stage of wgen_in (20,663 cells and 11 RAM macros after
+placement), one of the dummy loads that clock tree synthesis adds to
+balance the tree (`clkload0`) could not be legalized, so detailed placement
+failed before any timing repair. The weight loads of wgen (wgen_ld) have
+7,020 port bits on a die sized for 3,767 cells, and pin placement stopped
+because the die perimeter holds 1,240 pin positions. Both were the two
+attempts at wgen. The estimate reads of gram (gram_read), tried after the
+complex MAC of gram had finished, stopped in the same way with 2,989 port
+bits against 2,860 positions. A stage of that kind needs a larger die than
+the utilization of `syn/config.mk` gives, which is a setting of synthesis
+and is not changed in this release.
 
 ## Gate-level checks
 
