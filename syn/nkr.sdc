@@ -70,10 +70,11 @@ set loop_requests {wgen_rd_req wgen_wr_req gram_rd_req ld0_rd_req ld1_rd_req}
 set loop_grants   {wst_wgen_rd_gnt wst_wgen_wr_gnt wst_gram_rd_gnt wst_ld0_rd_gnt wst_ld1_rd_gnt}
 
 # Unit ports driven through logic (a mux, gate, RAM read or feed-through
-# after the last register), found in the elaborated RTL of the default
-# build, including the nets that the top level gathers or selects through
-# gates. The list must be refreshed when a unit changes which outputs it
-# registers.
+# after the last register), including the unit inputs that the top level
+# gathers or selects through gates. make synth-ports lists them from the
+# elaborated RTL of the default build, and the list must follow it whenever
+# a unit changes which outputs it registers. The read data of a RAM wrapper
+# counts, because it leaves through the wrapper's row and hold muxes.
 set shared_ports {
   che_pil_rdata
   dl_dn_data           dl_dn_last           dl_dn_valid          dl_mac_ld_bundle
@@ -102,9 +103,10 @@ set shared_ports {
   seq_sched_class
   ld0_req              ld1_req
   wgen_err             wgen_inv_ready       wgen_mac_dl_ready    wgen_mac_ld_ready
-  wgen_mac_meta_data   wgen_mac_meta_valid  wgen_mac_quad_data   wgen_mac_quad_idx
-  wgen_mac_quad_set    wgen_mac_quad_valid  wgen_rd_slot         wgen_up_inv_ready
-  wgen_wr_data         wgen_wr_quad         wgen_wr_slot
+  wgen_mac_meta_data   wgen_mac_meta_valid  wgen_mac_mu_data     wgen_mac_quad_data
+  wgen_mac_quad_idx    wgen_mac_quad_set    wgen_mac_quad_valid  wgen_rd_slot
+  wgen_up_inv_ready    wgen_wr_data         wgen_wr_quad         wgen_wr_slot
+  wst_ld0_meta         wst_ld1_meta         wst_rd_data
   top_cnt              top_err
 }
 
