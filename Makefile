@@ -19,7 +19,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 # Yosys and the flow hang in abc under a long TMPDIR.
 export TMPDIR  := /tmp
 
-.PHONY: all accept ci lint test elab coverage formal formal-ci mutants mutants-draw synth synth-probe pnr \
+.PHONY: all accept ci lint test elab coverage formal formal-ci mutants mutants-draw synth synth-ports synth-probe pnr \
         flow_home model numerics format-check clean FORCE
 all: lint test elab
 
@@ -333,7 +333,28 @@ synth_layers = $(or $(SYNTH_LAYERS_$(1)),16)
 synth_flow   = $(FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYNTH_DIR)) \
   DESIGN_NAME=nkr_$(1) NKR_LAYERS=$(call synth_layers,$(1)) FLOW_VARIANT=l$(call synth_layers,$(1)) \
   NKR_SYNTH_HIER=1
-synth_report = $(SYNTH_DIR)/reports/asap7/nkr_$(1)/l$(call synth_layers,$(1))
+synth_path   = $(abspath $(SYNTH_DIR))/$(2)/asap7/nkr_$(1)/l$(call synth_layers,$(1))
+synth_report = $(call synth_path,$(1),reports)
+synth_run    = $(call synth_flow,$(1)) run RUN_SCRIPT=$(CURDIR)/syn/$(2).tcl RUN_LOG_NAME_STEM=$(3)
+
+# A unit without kept modules is timed flat from the flow's database. A unit
+# with kept modules is split, each module is timed alone and leaves a timing
+# model, and the unit is timed from its own level with the models. The
+# models are made twice, the second time at the input slews that the first
+# pass of the unit found at their pins.
+synth_timing = \
+  $(call synth_run,$(1),timing_module,1_split) && \
+  modules=$$(cat $(call synth_path,$(1),objects)/hier/modules.txt) && \
+  if [ -z "$$modules" ]; then \
+    $(call synth_flow,$(1)) synth && $(call synth_run,$(1),timing,1_timing); \
+  else \
+    for pass in 1 2; do \
+      for module in $$modules; do \
+        $(call synth_run,$(1),timing_module,1_module_$$module) NKR_TIMING_MODULE=$$module || exit 1; \
+      done && \
+      $(call synth_run,$(1),timing,1_timing_$$pass) NKR_TIMING_PASS=$$pass || exit 1; \
+    done; \
+  fi
 
 synth: $(SYNTH_ROWS)
 	@printf "%-6s %6s %9s %8s %6s %12s %8s %8s %8s %8s %8s %8s %7s %8s %8s %7s %9s %8s\n" \
@@ -346,12 +367,12 @@ synth-%: $(SYNTH_DIR)/rows/%
 
 $(SYNTH_DIR)/rows/%: $(FILELIST) flow_home FORCE
 	@mkdir -p $(@D)
-	@rm -rf $(foreach d,logs objects reports results,$(SYNTH_DIR)/$(d)/asap7/nkr_$*/l$(call synth_layers,$*))
+	@rm -rf $(foreach d,logs objects reports results,$(call synth_path,$*,$(d)))
 	@echo "synth $* at $(call synth_layers,$*) layers"
-	@/usr/bin/time -v -o $(SYNTH_DIR)/$*.time $(call synth_flow,$*) synth > $(SYNTH_DIR)/$*.log 2>&1 \
+	@/usr/bin/time -v -o $(SYNTH_DIR)/$*.time $(call synth_flow,$*) \
+	  $(call synth_path,$*,results)/1_2_yosys.v > $(SYNTH_DIR)/$*.log 2>&1 \
 	  || { echo "synth $* failed, see $(SYNTH_DIR)/$*.log" >&2; exit 1; }
-	@/usr/bin/time -v -o $(SYNTH_DIR)/$*.timing.time $(call synth_flow,$*) \
-	  run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_timing \
+	@/usr/bin/time -v -o $(SYNTH_DIR)/$*.timing.time sh -c '$(call synth_timing,$*)' \
 	  > $(SYNTH_DIR)/$*.timing.log 2>&1 \
 	  || { echo "timing $* failed, see $(SYNTH_DIR)/$*.timing.log" >&2; exit 1; }
 	@awk -F': ' '/Elapsed \(wall clock\)/ { n = split($$2, t, ":"); s = 0; \
@@ -360,6 +381,16 @@ $(SYNTH_DIR)/rows/%: $(FILELIST) flow_home FORCE
 	  END { printf "%9.0f %8.0f\n", wall, peak }' $(SYNTH_DIR)/$*.time $(SYNTH_DIR)/$*.timing.time \
 	  > $(SYNTH_DIR)/$*.cost
 	@paste -d ' ' $(call synth_report,$*)/synth_row.txt $(SYNTH_DIR)/$*.cost > $@
+
+# Unit ports driven through logic after their last register, which must be
+# exactly the shared ports of syn/nkr.sdc. Lists both and fails on a difference.
+synth-ports: $(FILELIST) flow_home
+	@mkdir -p $(SYNTH_DIR)
+	@NKR_MACRO_LIBS="$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)" \
+	  NKR_PORTS_JSON=$(SYNTH_DIR)/ports.json \
+	  $(YOSYS) -q -l $(SYNTH_DIR)/ports.log -c syn/ports.tcl
+	@python3 syn/ports.py $(SYNTH_DIR)/ports.json syn/nkr.sdc > $(SYNTH_DIR)/ports.txt
+	@echo "synth-ports: $$(wc -l < $(SYNTH_DIR)/ports.txt) shared ports, as listed in syn/nkr.sdc"
 
 # ----------------------------------------------------------------------------
 # Layout

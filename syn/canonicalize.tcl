@@ -38,6 +38,14 @@ foreach base $shared_modules {
     error "NKR_SHARED_MODULES names $base, which has no instance in $::env(DESIGN_NAME)"
   }
 
+  # Submodules of an instance are named after its path, so they are
+  # flattened into it before the bodies are compared, without the scope
+  # cells that would carry those names. The flow flattens them into the kept
+  # module in any case.
+  foreach module $instances {
+    flatten -noscopeinfo =[select_name $module]
+  }
+
   # One module for every distinct body
   set kept {}
   foreach module $instances {

@@ -5,9 +5,37 @@
 source $::env(SCRIPTS_DIR)/util.tcl
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
 
+set hier_dir $::env(OBJECTS_DIR)/hier
+set modules  {}
+if {[file exists $hier_dir/modules.txt]} {
+  set modules [split [string trim [read [set list_file [open $hier_dir/modules.txt r]]]]]
+  close $list_file
+}
+
+# A unit with kept modules is linked from its own level of the netlist, and
+# each kept module enters as the timing model and abstract that
+# timing_module.tcl wrote for it. The flat netlist of mac or gram would take
+# 12 GB and more in OpenROAD.
+if {[llength $modules] > 0} {
+  foreach module $modules {
+    foreach corner $::env(CORNERS) {
+      read_liberty -corner $corner $hier_dir/${module}_$corner.lib
+    }
+  }
+  read_lef $::env(TECH_LEF)
+  read_lef $::env(SC_LEF)
+  foreach lef [concat [env_var_or_empty ADDITIONAL_LEFS] [lmap module $modules {
+      string cat $hier_dir/$module.lef}]] {
+    read_lef $lef
+  }
+  read_verilog $hier_dir/top.v
+  link_design $::env(DESIGN_NAME)
+} else {
+  read_db $::env(RESULTS_DIR)/1_synth.odb
+}
+
 # The constraints are read from the repository rather than from the copy
 # made at synthesis, so a changed port budget only needs this step again.
-read_db $::env(RESULTS_DIR)/1_synth.odb
 read_sdc $::env(SDC_FILE)
 source $::env(PLATFORM_DIR)/setRC.tcl
 
@@ -29,8 +57,27 @@ set macros    0
 set area      0.0
 set dbu       [[ord::get_db_tech] getDbUnitsPerMicron]
 
+# Row of each kept module: name, cells, registers, area, then the setup and
+# hold slack and failing end points of its own register paths
+set module_rows {}
+foreach module $modules {
+  set row_file [open $hier_dir/$module.row r]
+  dict set module_rows $module [string trim [read $row_file]]
+  close $row_file
+}
+set copies {}
+
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set name   [$master getName]
+  if {[dict exists $module_rows $name]} {
+    lassign [dict get $module_rows $name] - module_cells module_registers module_area
+    dict incr copies $name
+    incr cells     $module_cells
+    incr registers $module_registers
+    set area [expr {$area + $module_area}]
+    continue
+  }
   incr cells
   if {[$master isBlock]} {
     incr macros
@@ -56,11 +103,47 @@ proc worst_slack {args} {
 # taken, but it builds no buffer tree on an unplaced netlist, so a wide net
 # can still show as one slow stage. The unsized worst slack is kept too.
 set slack_raw [worst_slack]
+set instances [llength [get_cells *]]
 repair_design
-set buffers [expr {[llength [get_cells *]] - $cells}]
+set buffers [expr {[llength [get_cells *]] - $instances}]
 
+# The clock and data pins of the kept modules count as register pins, because
+# their models hold the module's first and last register stages.
 set registers_clk  [all_registers -clock_pins]
 set registers_data [all_registers -data_pins]
+foreach module $modules {
+  set slews {}
+  foreach inst [get_cells -filter "ref_name == $module" *] {
+    foreach pin [get_pins -of_objects $inst -filter "direction == input"] {
+      set name [get_property $pin lib_pin_name]
+      if {$name eq "clk"} {
+        lappend registers_clk $pin
+        continue
+      }
+      lappend registers_data $pin
+      set slew_max [get_property $pin slew_max]
+      set slew_min [get_property $pin slew_min]
+      if {[dict exists $slews $name]} {
+        lassign [dict get $slews $name] worst_max worst_min
+        set slew_max [expr {max($slew_max, $worst_max)}]
+        set slew_min [expr {min($slew_min, $worst_min)}]
+      }
+      dict set slews $name [list $slew_max $slew_min]
+    }
+  }
+
+  # Slowest and fastest slew of each input over the copies
+  set slew_file [open $hier_dir/$module.slew w]
+  dict for {name slew} $slews {
+    puts $slew_file [format "%s %.1f %.1f" $name {*}$slew]
+  }
+  close $slew_file
+}
+
+# The first pass only measures the slews at the module pins
+if {[env_var_or_empty NKR_TIMING_PASS] eq "1"} {
+  exit
+}
 set ports_in       [all_inputs -no_clocks]
 set ports_out      [all_outputs]
 
@@ -132,6 +215,44 @@ set hold_failing   [sta::endpoint_violation_count min]
 
 report_checks -path_delay min -corner BC -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 0 > $report_dir/timing_hold.txt
+
+# ----------------------------------------------------------------------------
+# Kept modules
+# ----------------------------------------------------------------------------
+# The register paths inside a kept module were timed with the module alone,
+# and each copy adds its failing end points.
+proc slack_min {first second} {
+  if {$first eq "none"} {
+    return $second
+  }
+  if {$second eq "none"} {
+    return $first
+  }
+  return [expr {min($first, $second)}]
+}
+
+set module_file [open $report_dir/synth_modules.txt w]
+puts $module_file [format "%-24s %6s %8s %8s %10s %8s %8s %7s %8s" module copies cells \
+  registers area_um2 setup_ps hold_ps failing hold_bad]
+dict for {module row} $module_rows {
+  lassign $row - module_cells module_registers module_area module_setup module_hold \
+    module_failing module_hold_bad
+  set count [expr {[dict exists $copies $module] ? [dict get $copies $module] : 0}]
+  puts $module_file [format "%-24s %6d %8d %8d %10.1f %8s %8s %7d %8d" $module $count \
+    $module_cells $module_registers $module_area $module_setup $module_hold $module_failing \
+    $module_hold_bad]
+  set slack_raw      [slack_min $slack_raw $module_setup]
+  set slack_all      [slack_min $slack_all $module_setup]
+  set slack_reg      [slack_min $slack_reg $module_setup]
+  set slack_hold     [slack_min $slack_hold $module_hold]
+  set slack_hold_reg [slack_min $slack_hold_reg $module_hold]
+  incr failing      [expr {$count * $module_failing}]
+  incr hold_failing [expr {$count * $module_hold_bad}]
+  foreach {kind report} {paths timing_paths hold timing_hold} {
+    exec cat $hier_dir/$module.$kind.txt >> $report_dir/$report.txt
+  }
+}
+close $module_file
 
 # ----------------------------------------------------------------------------
 # Weight-store grant loop segments
