@@ -287,9 +287,12 @@ module nkr_inv_stage #(
   // --------------------------------------------------------------------------
   // Row factors r_i = conj(T[0][i]) * inv, one a cycle from cycle 4
   // --------------------------------------------------------------------------
+  // The pivot row entry is read and registered one cycle ahead of its
+  // multiply, from cycle 3, so the multiply starts from registers and the
+  // factors keep their cycles.
   reg              ru_run_q;
   reg  [IDX_W-1:0] ru_idx_q;
-  wire             ru_start = en && rcp_run[3];
+  wire             ru_start = en && rcp_run[2];
   wire [IDX_W-1:0] ru_idx = ru_start ? {{(IDX_W - 1) {1'b0}}, 1'b1} : ru_idx_q;
   // Gaps in the pivot row can hold the factors back
   wire             ru_go = (ru_run_q || ru_start) && ({1'b0, ru_idx} < prow_cnt_q);
@@ -307,36 +310,61 @@ module nkr_inv_stage #(
     end
   end
 
-  wire        [   FLT_W-1:0] ru_q = prow_q[ru_idx];
-  wire signed [  MANT_W-1:0] ru_q_re = ru_q[MANT_W-1:0];
-  wire signed [  MANT_W-1:0] ru_q_im = ru_q[MANT_W+:MANT_W];
-  wire signed [   EXP_W-1:0] ru_q_exp = ru_q[2*MANT_W+:EXP_W];
+  // Pivot row read, conj taken as a negated imaginary part one bit wider
+  wire        [ FLT_W-1:0] ru_q = prow_q[ru_idx];
+  wire signed [MANT_W-1:0] ru_q_im = ru_q[MANT_W+:MANT_W];
 
-  // -(q_im * inv) as q_im * ~inv + q_im, so the negation adds no carry chain
-  wire signed [  MANT_W-1:0] ru_inv_not = ~inv_mant_q;
-  wire signed [2*MANT_W-1:0] ru_im_prod = ru_q_im * ru_inv_not;
-
-  reg signed  [2*MANT_W-1:0] ru_re_c1;
-  reg signed  [2*MANT_W-1:0] ru_im_c1;
-  reg signed  [      EW-1:0] ru_exp_c1;
-  reg         [   IDX_W-1:0] ru_idx_c1;
-  reg                        ru_valid_c1;
+  reg signed  [MANT_W-1:0] ru_q_re_c0;
+  reg signed  [  MANT_W:0] ru_q_neg_im_c0;
+  reg signed  [ EXP_W-1:0] ru_q_exp_c0;
+  reg         [ IDX_W-1:0] ru_idx_c0;
+  reg                      ru_valid_c0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ru_valid_c1 <= 1'b0;
+      ru_valid_c0 <= 1'b0;
     end else if (en) begin
-      ru_valid_c1 <= ru_go;
+      ru_valid_c0 <= ru_go;
     end
   end
 
   always @(posedge clk) begin
     if (en) begin
-      ru_re_c1 <= ru_q_re * inv_mant_q;
-      ru_im_c1 <= ru_im_prod + $signed({{MANT_W{ru_q_im[MANT_W-1]}}, ru_q_im});
-      ru_exp_c1 <= {{(EW - EXP_W) {ru_q_exp[EXP_W-1]}}, ru_q_exp} +
+      ru_q_re_c0     <= ru_q[MANT_W-1:0];
+      ru_q_neg_im_c0 <= -$signed({ru_q_im[MANT_W-1], ru_q_im});
+      ru_q_exp_c0    <= ru_q[2*MANT_W+:EXP_W];
+      ru_idx_c0      <= ru_idx;
+    end
+  end
+
+  // Multiply, the product of the negated part fits 2*MANT_W bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [2*MANT_W:0] ru_im_prod = ru_q_neg_im_c0 * $signed(
+      {inv_mant_q[MANT_W-1], inv_mant_q}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [2*MANT_W-1:0] ru_re_c1;
+  reg signed [2*MANT_W-1:0] ru_im_c1;
+  reg signed [EW-1:0] ru_exp_c1;
+  reg [IDX_W-1:0] ru_idx_c1;
+  reg ru_valid_c1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ru_valid_c1 <= 1'b0;
+    end else if (en) begin
+      ru_valid_c1 <= ru_valid_c0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (en) begin
+      ru_re_c1 <= ru_q_re_c0 * inv_mant_q;
+      ru_im_c1 <= ru_im_prod[2*MANT_W-1:0];
+      ru_exp_c1 <= {{(EW - EXP_W) {ru_q_exp_c0[EXP_W-1]}}, ru_q_exp_c0} +
           {{(EW - EXP_W) {inv_exp_q[EXP_W-1]}}, inv_exp_q};
-      ru_idx_c1 <= ru_idx;
+      ru_idx_c1 <= ru_idx_c0;
     end
   end
 
