@@ -180,14 +180,16 @@ RTL column gives the commit whose RTL of that unit was run.
 
 | unit | cells | area, um^2 | setup WC, ps | hold BC, ps | wall time | peak memory | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| seq | 25,241 | 3,436 | +290 | -6 at the `irq` output (register to register +31) | 21 min | 0.5 GB | 0b24aca, before the reset value of CFG_BTO was raised |
+| seq | 25,241 | 3,436 | +290 | -6 at the `irq` output (register to register +31) | 1 min | 0.5 GB | 8cd8eb0 |
 | ing | 109,946 | 17,215 | +498 | -2 at a register file's write data | 39 min | 0.8 GB | 21df859 |
 | dl | 417,126 | 56,164 | +307 | -2 at a RAM's write data | 95 min | 2.3 GB | 21df859 |
-| post | 262,425 | 56,453 | +312 | not reported, the run ended before its hold report | | | 21df859 |
+| post | 264,402 | 56,986 | +201 | -2 at a RAM's write data | 12 min | 1.6 GB | 8cd8eb0 |
 | wgen | 135,438 | 38,735 | not reported, the run ended in its timing step | | | | 21df859 |
 | wst | 147,241 | 264,850 | +124 | +8 | 45 min | 1.2 GB | f75a86b |
 | link | 160,087 | 50,402 | +439 | -6 at the registered `tx_ctrl` and `tx_valid` outputs of its three ports (-2 at a register file's write data) | 14 min | 1.1 GB | f75a86b |
-| che, inv, gram, mac | not run on this release | | | | | | |
+| gram | 1,495,413 | 191,801 | +200 | +2 | 27 min | 7.4 GB | 8cd8eb0, timed flat |
+| che | 1,204,856 | 185,464 | -28 at 92 end points, from the accumulator RAM's read select | -22 at the pilot table's write data | 36 min | 6.1 GB | 8cd8eb0, timed flat |
+| inv, mac | not run on this release | | | | | | |
 
 The wall times are those of a machine loaded two to six times over its
 cores. The area includes the RAM macros, of which wst holds 153 and link 96.
