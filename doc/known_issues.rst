@@ -18,12 +18,10 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-make synth on the full design               seq, ing, dl, wst and link have
-                                            full-size rows on this release's RTL,
-                                            post a setup figure and wgen a cell
-                                            count; che, inv, gram and mac were not
-                                            synthesized on this release (README,
-                                            Synthesis)
+make synth on the full design               every unit but wst has a full-size row
+                                            on this release's RTL, and che, inv,
+                                            mac and wgen miss setup (section 3,
+                                            README, Synthesis)
 make pnr                                    five layouts finished on this release
                                             with no negative slack and no route DRC,
                                             seq whole at full size, a complex MAC
@@ -56,23 +54,33 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-timing of che, inv, gram, mac and wgen    ``make synth-<unit>`` was not run on
-at full size                              this release's RTL, or ended before its
-                                          timing report; the earlier che figure
-                                          (-284 ps) came from mapping every copy
-                                          of its lanes flat, which the merged
-                                          lane modules of this release replace
-grant loop segments in wgen and gram      the launch and capture segments are not
-                                          measured, because wgen and gram did not
-                                          finish their timing; the grant segment
-                                          of wst uses at most 282 ps of its
-                                          500 ps (``make synth-wst``)
+setup of inv at full size                 -304 ps from the elastic FIFO read of
+                                          ``nkr_inv_rows`` to its row maxima,
+                                          which share one cycle, and -91 ps at
+                                          the 24x24 multiplies of the update
+                                          lanes of each elimination step, after
+                                          two attempts (``make synth-inv``)
+setup of che at full size                 -28 ps at the accumulator RAM read select
+                                          and -23 ps in the residual adder tree,
+                                          ahead of its second attempt
+                                          (``make synth-che``)
+setup of mac at full size                 -201 ps from ``dl_mac_set`` to
+                                          ``mac_dl_ready``, a path through mac
+                                          between two ports that carry the
+                                          half-period budget, so it has no
+                                          time in mac (``make synth-mac``)
+setup of wgen at full size                -35 ps from the weight-store read data
+                                          and metadata, which wgen passes to the
+                                          array through one buffer, for the same
+                                          reason as mac (``make synth-wgen``)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
-                                          minimum budget of chip ports, and
-                                          link, ing and dl -2 ps at RAM and
-                                          register-file write data
+                                          minimum budget of chip ports, che
+                                          -22 ps from the pilot write data port
+                                          into its table macro, and -2 ps at RAM
+                                          and register-file write data in every
+                                          other unit but gram and wst
                                           (``make synth``), all before clock
                                           tree synthesis and hold repair
 ========================================  ==========================================

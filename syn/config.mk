@@ -105,7 +105,7 @@ nkr_shared_nkr_mac  = nkr_mac_cmac nkr_mac_csa
 nkr_shared_nkr_gram = nkr_gram_cmac
 nkr_shared_nkr_inv  = nkr_inv_stage
 nkr_shared_nkr_dl   = nkr_dl_lane
-nkr_shared_nkr_che  = nkr_che_est_comp nkr_che_resid_scale nkr_che_dsp_lane
+nkr_shared_nkr_che  = nkr_che_est_comp nkr_che_resid_scale nkr_che_dsp_lane nkr_che_acc
 
 ifeq ($(NKR_SYNTH_HIER),1)
   export SYNTH_CANONICALIZE_TCL = $(NKR_ROOT)/syn/canonicalize.tcl

@@ -57,8 +57,8 @@ set macros    0
 set area      0.0
 set dbu       [[ord::get_db_tech] getDbUnitsPerMicron]
 
-# Row of each kept module: name, cells, registers, area, then the setup and
-# hold slack and failing end points of its own register paths
+# Row of each kept module: name, cells, registers, area, the setup and hold
+# slack and failing end points of its own register paths, and macros
 set module_rows {}
 foreach module $modules {
   set row_file [open $hier_dir/$module.row r]
@@ -71,10 +71,12 @@ foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set name   [$master getName]
   if {[dict exists $module_rows $name]} {
-    lassign [dict get $module_rows $name] - module_cells module_registers module_area
+    lassign [dict get $module_rows $name] - module_cells module_registers module_area \
+      - - - - module_macros
     dict incr copies $name
     incr cells     $module_cells
     incr registers $module_registers
+    incr macros    $module_macros
     set area [expr {$area + $module_area}]
     continue
   }

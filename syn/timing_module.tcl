@@ -113,11 +113,14 @@ set block [ord::get_db_block]
 set dbu   [[ord::get_db_tech] getDbUnitsPerMicron]
 set cells 0
 set registers 0
+set macros 0
 set area  0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   incr cells
-  if {[$master isSequential]} {
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master isSequential]} {
     incr registers
   }
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
@@ -132,23 +135,32 @@ proc worst {delay corner args} {
 }
 
 # Paths inside the module only. Its ports are timed in the unit through the
-# model below.
+# model below. A module without registers, a carry-save tree of mac, has
+# none.
 set from [all_registers -clock_pins]
 set to   [all_registers -data_pins]
-set setup     [worst max WC -from $from -to $to]
-set hold      [worst min BC -from $from -to $to]
-set failing   [llength [find_timing_paths -path_delay max -corner WC -from $from -to $to \
-  -group_path_count 100000 -endpoint_path_count 1 -slack_max 0.0]]
-set hold_bad  [llength [find_timing_paths -path_delay min -corner BC -from $from -to $to \
-  -group_path_count 100000 -endpoint_path_count 1 -slack_max 0.0]]
+set setup    none
+set hold     none
+set failing  0
+set hold_bad 0
+if {[llength $from] > 0 && [llength $to] > 0} {
+  set setup    [worst max WC -from $from -to $to]
+  set hold     [worst min BC -from $from -to $to]
+  set failing  [llength [find_timing_paths -path_delay max -corner WC -from $from -to $to \
+    -group_path_count 100000 -endpoint_path_count 1 -slack_max 0.0]]
+  set hold_bad [llength [find_timing_paths -path_delay min -corner BC -from $from -to $to \
+    -group_path_count 100000 -endpoint_path_count 1 -slack_max 0.0]]
+  report_checks -path_delay max -corner WC -from $from -to $to -group_path_count 5 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 0 > $hier_dir/$module.paths.txt
+  report_checks -path_delay min -corner BC -from $from -to $to -group_path_count 5 \
+    -endpoint_path_count 1 -fields {fanout cap slew} -digits 0 > $hier_dir/$module.hold.txt
+} else {
+  close [open $hier_dir/$module.paths.txt w]
+  close [open $hier_dir/$module.hold.txt w]
+}
 
-report_checks -path_delay max -corner WC -from $from -to $to -group_path_count 5 \
-  -endpoint_path_count 1 -fields {fanout cap slew} -digits 0 > $hier_dir/$module.paths.txt
-report_checks -path_delay min -corner BC -from $from -to $to -group_path_count 5 \
-  -endpoint_path_count 1 -fields {fanout cap slew} -digits 0 > $hier_dir/$module.hold.txt
-
-set row [format "%s %d %d %.1f %s %s %d %d" $module $cells $registers $area $setup $hold \
-  $failing $hold_bad]
+set row [format "%s %d %d %.1f %s %s %d %d %d" $module $cells $registers $area $setup $hold \
+  $failing $hold_bad $macros]
 puts "MODULE $row"
 set row_file [open $hier_dir/$module.row w]
 puts $row_file $row

@@ -169,53 +169,108 @@ every path of a module down to that module's longest path. A unit that holds
 many copies of one block, and a stage that holds one multiply beside an
 over-long stage, therefore failed although the stage alone met the period
 (`make synth-probe`, probes relax and split). The replicated block of each
-large unit (a complex MAC of mac and gram, a lane of dl and che, an
-elimination step of inv) is now a module of its own, which
-`syn/canonicalize.tcl` merges across its instances and keeps, so that ABC
-maps it once and relaxes it only to its own longest path. The rest of each
-unit is flattened. With this dl went from -459 ps to +307 ps.
+large unit (a complex MAC and the carry-save trees of mac, a complex MAC of
+gram, a lane of dl, the lanes and terms of che, an elimination step of inv)
+is a module of its own, which `syn/canonicalize.tcl` merges across its
+instances and keeps, so that ABC maps it once and relaxes it only to its own
+longest path. Each instance is compared with its own submodules flattened
+into it, because their names carry the instance path. The rest of each unit
+is flattened.
 
-The figures below are those of `make synth-<unit>` on this release. The
-RTL column gives the commit whose RTL of that unit was run.
+A unit with kept modules is not timed flat, because OpenROAD took 7.4 GB to
+time gram flat and ran out of memory on mac. `syn/timing_module.tcl` times
+each kept module alone for its own register paths and writes its timing
+model (OpenSTA `write_timing_model`) at both corners and an abstract of its
+area. `syn/timing.tcl` then links the unit at its own level with one model
+instance for every copy and times it whole. The models are scalar in the
+input slew, so they are made a second time with each input at the slowest
+and fastest slew that the first pass found at that pin. On the same gram
+netlist the models gave the flat run's worst setup (+200 ps), input and
+output slack and hold (+2 ps), but +435 ps on register paths where the flat
+run gave +380 ps. That run took the models at the driving cell of the SDC,
+before the second pass was added, and its difference came from the 497 ps
+slew of the one unbuffered register that drives every complex MAC.
+
+The figures below are those of `make synth-<unit>` on this release. The RTL
+column gives the commit whose RTL of that unit was run. The cells and area
+of a unit with kept modules count every copy.
 
 | unit | cells | area, um^2 | setup WC, ps | hold BC, ps | wall time | peak memory | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | seq | 25,241 | 3,436 | +290 | -6 at the `irq` output (register to register +31) | 1 min | 0.5 GB | 8cd8eb0 |
 | ing | 109,946 | 17,215 | +498 | -2 at a register file's write data | 39 min | 0.8 GB | 21df859 |
-| dl | 417,126 | 56,164 | +307 | -2 at a RAM's write data | 95 min | 2.3 GB | 21df859 |
-| post | 264,402 | 56,986 | +201 | -2 at a RAM's write data | 12 min | 1.6 GB | 8cd8eb0 |
-| wgen | 135,438 | 38,735 | not reported, the run ended in its timing step | | | | 21df859 |
-| wst | 147,241 | 264,850 | +124 | +8 | 45 min | 1.2 GB | f75a86b |
+| che | 1,204,856 | 185,464 | -28 at 92 end points | -22 at the pilot table's write data (register to register -2) | 36 min, flat | 6.1 GB | 8cd8eb0 |
+| wst | 147,241 | 264,850 | +124 | +8 | 45 min | 1.2 GB | f75a86b, before 71663b9 changed the load status and before the refreshed port list; run on this release not finished |
+| gram | 1,495,413 | 191,801 | +200 | +2 | 27 min, flat | 7.4 GB | 8cd8eb0 |
+| inv | 1,994,804 | 248,867 | -304 at 2,829 end points | -2 | 35 min | 2.2 GB | 83d0623 |
+| wgen | 135,438 | 39,135 | -35 at 3,456 end points | -2 | 12 min | 1.0 GB | 8cd8eb0 |
+| mac | 3,368,840 | 428,934 | -201 at one end point | -2 | 45 min | 5.0 GB | 8cd8eb0 |
+| post | 264,402 | 56,986 | +201 | -2 | 12 min | 1.6 GB | 8cd8eb0 |
 | link | 160,087 | 50,402 | +439 | -6 at the registered `tx_ctrl` and `tx_valid` outputs of its three ports (-2 at a register file's write data) | 14 min | 1.1 GB | f75a86b |
-| gram | 1,495,413 | 191,801 | +200 | +2 | 27 min | 7.4 GB | 8cd8eb0, timed flat |
-| che | 1,204,856 | 185,464 | -28 at 92 end points, from the accumulator RAM's read select | -22 at the pilot table's write data | 36 min | 6.1 GB | 8cd8eb0, timed flat |
-| inv, mac | not run on this release | | | | | | |
+| dl | 417,278 | 56,185 | +324 | -2 | 11 min | 1.1 GB | 8cd8eb0 |
 
 The wall times are those of a machine loaded two to six times over its
 cores. The area includes the RAM macros, of which wst holds 153 and link 96.
+gram and che were timed flat from the flow's database with the SDC before
+the port list was refreshed (below), which changes neither unit's budgets
+except gram's `wst_rd_data`, whose input slack stayed +728 ps with the
+refreshed list. The mac netlist was synthesized by the same make target on
+a copy of commit 8cd8eb0 (10 min, 2.3 GB), whose database step then ran out
+of memory, and was timed with the models from that netlist (35 min, 5.0 GB).
+ing and link were not run again, because nothing in their RTL has changed
+since their runs except an elaboration check of NKR_LINK_FLUSH_CYC.
+
+The setup misses are the following.
+
+| unit | worst path | cause |
+| --- | --- | --- |
+| inv | `u_rows` elastic FIFO read to the row maxima `rmax_q` and `emax_q`, -304 ps, and the squares, field and noise stages down to -143 ps | the FIFO read mux and the compare tree of the row maxima share one cycle, and the elimination step itself misses by 91 ps at the 24x24 multiplies of its update lanes |
+| che | accumulator RAM read select to the final sums, -28 ps, and the residual adder tree, -23 ps | ABC drives the hold mux select of the accumulator RAMs, 1,664 loads, through a chain of 30 buffers before placement, and relaxes the adder tree to the same delay |
+| mac | `dl_mac_set` to `mac_dl_ready`, -201 ps, one end point | a path from a port driven through logic to another, so the two half periods leave nothing for the five gates in mac |
+| wgen | `wst_rd_data`, `wst_ld0_meta` and `wst_ld1_meta` to the array outputs, -35 ps, 3,456 end points | one buffer between two ports that both carry the half-period budget |
+
+The register-to-register slack of mac is +648 ps and that of wgen +891 ps.
+The mac and wgen misses are budget conflicts of paths that cross a unit
+through logic, which the half-period rule cannot split. They need a budget
+of their own, as the weight-store grant loop has, or a register at one end.
+
 The hold figures at BC are before clock tree synthesis and hold repair, and
-the layout repairs them (below). The link figure of -6 ps is that of a flop
-driving a chip port through one inverter, 44 ps against the 50 ps that the
-SDC requires at the fast corner, like the `irq` output of seq. `syn/nkr.sdc`
-lists the unit ports driven through logic after their last register,
-refreshed from the full-size elaboration of this release.
+the layout repairs them (below). The figure of -2 ps is that of a register
+that drives the write data of a RAM macro directly. The link figure of
+-6 ps is that of a flop driving a chip port through one inverter, 44 ps
+against the 50 ps that the SDC requires at the fast corner, like the `irq`
+output of seq, and che's -22 ps is the pilot write data from the seq port
+straight into its table macro.
+
+`make synth-ports` lists the unit ports driven through logic after their
+last register, from the elaborated default build, and fails if the shared
+ports of `syn/nkr.sdc` differ. On this release it added the read data and
+metadata outputs of wst (`wst_rd_data`, `wst_ld0_meta`, `wst_ld1_meta`) and
+`wgen_mac_mu_data`, which leave through the RAM wrapper's row and hold
+muxes and had been timed as registered.
 
 The weight-store grant loop segments (architecture document, section 8.1)
-are reported by `syn/timing.tcl` in `loop_segments.txt`. The grant segment
-of wst, from each request input to the grant outputs, is given below from
-`make synth-wst` against its budget of 500 ps.
+are reported by `syn/timing.tcl` in `loop_segments.txt` of each unit that
+has loop ports. They are given below against their budgets from
+`make synth-wst`, `make synth-wgen` and `make synth-gram`.
 
-| request | used, ps | slack, ps |
-| --- | --- | --- |
-| wgen_rd_req | 282 | +218 |
-| wgen_wr_req | 279 | +221 |
-| gram_rd_req | 277 | +223 |
-| ld0_rd_req | 248 | +252 |
-| ld1_rd_req | 279 | +221 |
-
-The launch and capture segments lie in the requesting units, wgen and gram,
-and neither finished its timing on this release, so those segments are not
-measured.
+| segment | port | unit | budget, ps | used, ps | slack, ps |
+| --- | --- | --- | --- | --- | --- |
+| launch | `wgen_rd_req` | wgen | 450 | 310 | +140 |
+| launch | `wgen_wr_req` | wgen | 450 | 315 | +135 |
+| launch | `ld0_rd_req` | wgen | 450 | 159 | +291 |
+| launch | `ld1_rd_req` | wgen | 450 | 157 | +293 |
+| launch | `gram_rd_req` | gram | 450 | 250 | +200 |
+| grant | `wgen_rd_req` | wst | 500 | 282 | +218 |
+| grant | `wgen_wr_req` | wst | 500 | 279 | +221 |
+| grant | `gram_rd_req` | wst | 500 | 277 | +223 |
+| grant | `ld0_rd_req` | wst | 500 | 248 | +252 |
+| grant | `ld1_rd_req` | wst | 500 | 279 | +221 |
+| capture | `wst_wgen_rd_gnt` | wgen | 1,085 | 236 | +849 |
+| capture | `wst_wgen_wr_gnt` | wgen | 1,085 | 532 | +553 |
+| capture | `wst_ld0_rd_gnt` | wgen | 1,085 | 233 | +852 |
+| capture | `wst_ld1_rd_gnt` | wgen | 1,085 | 233 | +852 |
+| capture | `wst_gram_rd_gnt` | gram | 1,085 | 216 | +869 |
 
 ## Layout
 
