@@ -18,10 +18,10 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-make synth on the full design               every unit but wst has a full-size row
-                                            on this release's RTL, and che, inv,
-                                            mac and wgen miss setup (section 3,
-                                            README, Synthesis)
+make synth on the full design               every unit has a full-size row on this
+                                            release's RTL, and che, inv, mac and
+                                            wgen miss setup (section 3, README,
+                                            Synthesis)
 make pnr                                    five layouts finished on this release
                                             with no negative slack and no route DRC,
                                             seq whole at full size, a complex MAC

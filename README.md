@@ -200,7 +200,7 @@ of a unit with kept modules count every copy.
 | seq | 25,241 | 3,436 | +290 | -6 at the `irq` output (register to register +31) | 1 min | 0.5 GB | 8cd8eb0 |
 | ing | 109,946 | 17,215 | +498 | -2 at a register file's write data | 39 min | 0.8 GB | 21df859 |
 | che | 1,204,856 | 185,464 | -28 at 92 end points | -22 at the pilot table's write data (register to register -2) | 36 min, flat | 6.1 GB | 8cd8eb0 |
-| wst | 147,241 | 264,850 | +124 | +8 | 45 min | 1.2 GB | f75a86b, before 71663b9 changed the load status and before the refreshed port list; run on this release not finished |
+| wst | 142,571 | 264,679 | +140 | +8 | 20 min | 1.2 GB | 8cd8eb0 |
 | gram | 1,495,413 | 191,801 | +200 | +2 | 27 min, flat | 7.4 GB | 8cd8eb0 |
 | inv | 1,994,804 | 248,867 | -304 at 2,829 end points | -2 | 35 min | 2.2 GB | 83d0623 |
 | wgen | 135,438 | 39,135 | -35 at 3,456 end points | -2 | 12 min | 1.0 GB | 8cd8eb0 |
@@ -218,7 +218,8 @@ refreshed list. The mac netlist was synthesized by the same make target on
 a copy of commit 8cd8eb0 (10 min, 2.3 GB), whose database step then ran out
 of memory, and was timed with the models from that netlist (35 min, 5.0 GB).
 ing and link were not run again, because nothing in their RTL has changed
-since their runs except an elaboration check of NKR_LINK_FLUSH_CYC.
+since their runs except an elaboration check of NKR_LINK_FLUSH_CYC, and
+none of their ports changed class.
 
 The setup misses are the following.
 
@@ -261,16 +262,21 @@ has loop ports. They are given below against their budgets from
 | launch | `ld0_rd_req` | wgen | 450 | 159 | +291 |
 | launch | `ld1_rd_req` | wgen | 450 | 157 | +293 |
 | launch | `gram_rd_req` | gram | 450 | 250 | +200 |
-| grant | `wgen_rd_req` | wst | 500 | 282 | +218 |
-| grant | `wgen_wr_req` | wst | 500 | 279 | +221 |
-| grant | `gram_rd_req` | wst | 500 | 277 | +223 |
-| grant | `ld0_rd_req` | wst | 500 | 248 | +252 |
-| grant | `ld1_rd_req` | wst | 500 | 279 | +221 |
+| grant | `wgen_rd_req` | wst | 500 | 305 | +195 |
+| grant | `wgen_wr_req` | wst | 500 | 301 | +199 |
+| grant | `gram_rd_req` | wst | 500 | 306 | +194 |
+| grant | `ld0_rd_req` | wst | 500 | 263 | +237 |
+| grant | `ld1_rd_req` | wst | 500 | 299 | +201 |
 | capture | `wst_wgen_rd_gnt` | wgen | 1,085 | 236 | +849 |
 | capture | `wst_wgen_wr_gnt` | wgen | 1,085 | 532 | +553 |
 | capture | `wst_ld0_rd_gnt` | wgen | 1,085 | 233 | +852 |
 | capture | `wst_ld1_rd_gnt` | wgen | 1,085 | 233 | +852 |
 | capture | `wst_gram_rd_gnt` | gram | 1,085 | 216 | +869 |
+
+The worst segments, 315 ps to launch, 306 ps to grant and 532 ps to capture,
+add up to 1,153 ps of the 2,035 ps cycle. The launch and grant segments are
+longer than the figures that the architecture document gives as measured
+(310 and 282 ps).
 
 ## Layout
 
