@@ -99,6 +99,11 @@ export GDS_ALLOW_EMPTY  = fake.*
 #
 # make synth sets NKR_SYNTH_HIER. The layout and gate-level targets still
 # synthesize without shared modules, as their runs so far were made.
+#
+# che's accumulator has one instance and is kept to give it an ABC run of its
+# own. Flattened into che, the select of its RAM read hold reached 1,664
+# loads through a chain of 30 buffers. A kept module must not hold another
+# kept module, because timing_module.tcl times each one from its own file.
 NKR_SYNTH_HIER ?= 0
 
 nkr_shared_nkr_mac  = nkr_mac_cmac nkr_mac_csa

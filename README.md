@@ -186,10 +186,10 @@ instance for every copy and times it whole. The models are scalar in the
 input slew, so they are made a second time with each input at the slowest
 and fastest slew that the first pass found at that pin. On the same gram
 netlist the models gave the flat run's worst setup (+200 ps), input and
-output slack and hold (+2 ps), but +435 ps on register paths where the flat
-run gave +380 ps. That run took the models at the driving cell of the SDC,
-before the second pass was added, and its difference came from the 497 ps
-slew of the one unbuffered register that drives every complex MAC.
+output slack and hold (+2 ps), and +354 ps on register paths where the flat
+run gave +380 ps, in 4 min and 1.1 GB against 23 min and 7.6 GB. Models
+made at the driving cell of the SDC alone gave +435 ps, because one
+unbuffered register drives every complex MAC with a 497 ps slew.
 
 The figures below are those of `make synth-<unit>` on this release. The RTL
 column gives the commit whose RTL of that unit was run. The cells and area
@@ -201,7 +201,7 @@ of a unit with kept modules count every copy.
 | ing | 109,946 | 17,215 | +498 | -2 at a register file's write data | 39 min | 0.8 GB | 21df859 |
 | che | 1,204,856 | 185,464 | -28 at 92 end points | -22 at the pilot table's write data (register to register -2) | 36 min, flat | 6.1 GB | 8cd8eb0 |
 | wst | 142,571 | 264,679 | +140 | +8 | 20 min | 1.2 GB | 8cd8eb0 |
-| gram | 1,495,413 | 191,801 | +200 | +2 | 27 min, flat | 7.4 GB | 8cd8eb0 |
+| gram | 1,495,413 | 191,795 | +200 | +2 | 8 min | 3.5 GB | 8cd8eb0 |
 | inv | 1,994,804 | 248,867 | -304 at 2,829 end points | -2 | 35 min | 2.2 GB | 83d0623 |
 | wgen | 135,438 | 39,135 | -35 at 3,456 end points | -2 | 12 min | 1.0 GB | 8cd8eb0 |
 | mac | 3,368,840 | 428,934 | -201 at one end point | -2 | 45 min | 5.0 GB | 8cd8eb0 |
@@ -211,12 +211,12 @@ of a unit with kept modules count every copy.
 
 The wall times are those of a machine loaded two to six times over its
 cores. The area includes the RAM macros, of which wst holds 153 and link 96.
-gram and che were timed flat from the flow's database with the SDC before
-the port list was refreshed (below), which changes neither unit's budgets
-except gram's `wst_rd_data`, whose input slack stayed +728 ps with the
-refreshed list. The mac netlist was synthesized by the same make target on
-a copy of commit 8cd8eb0 (10 min, 2.3 GB), whose database step then ran out
-of memory, and was timed with the models from that netlist (35 min, 5.0 GB).
+The netlists of gram and mac were synthesized by the same make target on a
+copy of commit 8cd8eb0 (4 min and 3.5 GB, 10 min and 2.3 GB), where mac's
+database step then ran out of memory, and were timed here with the models
+(4 min and 1.1 GB, 35 min and 5.0 GB). che was timed flat from the flow's
+database in that copy, with the SDC before the port list was refreshed
+(below), which changes none of che's budgets.
 ing and link were not run again, because nothing in their RTL has changed
 since their runs except an elaboration check of NKR_LINK_FLUSH_CYC, and
 none of their ports changed class.
