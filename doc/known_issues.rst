@@ -19,8 +19,8 @@ The features below are not built or not yet shown at the top level.
 feature                                     state
 ==========================================  ==========================================
 make synth on the full design               every unit has a full-size row on this
-                                            release's RTL, and che, inv, mac and
-                                            wgen miss setup (section 3, README,
+                                            release's RTL, and inv, mac and wgen
+                                            miss setup (section 3, README,
                                             Synthesis)
 make pnr                                    five layouts finished on this release
                                             with no negative slack and no route DRC,
@@ -60,10 +60,6 @@ setup of inv at full size                 -304 ps from the elastic FIFO read of
                                           the 24x24 multiplies of the update
                                           lanes of each elimination step, after
                                           two attempts (``make synth-inv``)
-setup of che at full size                 -28 ps at the accumulator RAM read select
-                                          and -23 ps in the residual adder tree,
-                                          ahead of its second attempt
-                                          (``make synth-che``)
 setup of mac at full size                 -201 ps from ``dl_mac_set`` to
                                           ``mac_dl_ready``, a path through mac
                                           between two ports that carry the

@@ -171,7 +171,7 @@ over-long stage, therefore failed although the stage alone met the period
 (`make synth-probe`, probes relax and split). The replicated block of each
 large unit (a complex MAC and the carry-save trees of mac, a complex MAC of
 gram, a lane of dl, the lanes and terms of che, an elimination step of inv)
-is a module of its own, which `syn/canonicalize.tcl` merges across its
+is a module of its own, as is che's accumulator, which `syn/canonicalize.tcl` merges across its
 instances and keeps, so that ABC maps it once and relaxes it only to its own
 longest path. Each instance is compared with its own submodules flattened
 into it, because their names carry the instance path. The rest of each unit
@@ -199,7 +199,7 @@ of a unit with kept modules count every copy.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | seq | 25,241 | 3,436 | +290 | -6 at the `irq` output (register to register +31) | 1 min | 0.5 GB | 8cd8eb0 |
 | ing | 109,946 | 17,215 | +498 | -2 at a register file's write data | 39 min | 0.8 GB | 21df859 |
-| che | 1,204,856 | 185,464 | -28 at 92 end points | -22 at the pilot table's write data (register to register -2) | 36 min, flat | 6.1 GB | 8cd8eb0 |
+| che | 1,206,995 | 185,666 | +124 | -22 at the pilot table's write data (register to register -2) | 34 min | 2.3 GB | 8cd8eb0 |
 | wst | 142,571 | 264,679 | +140 | +8 | 20 min | 1.2 GB | 8cd8eb0 |
 | gram | 1,495,413 | 191,795 | +200 | +2 | 8 min | 3.5 GB | 8cd8eb0 |
 | inv | 1,994,804 | 248,867 | -304 at 2,829 end points | -2 | 35 min | 2.2 GB | 83d0623 |
@@ -214,9 +214,7 @@ cores. The area includes the RAM macros, of which wst holds 153 and link 96.
 The netlists of gram and mac were synthesized by the same make target on a
 copy of commit 8cd8eb0 (4 min and 3.5 GB, 10 min and 2.3 GB), where mac's
 database step then ran out of memory, and were timed here with the models
-(4 min and 1.1 GB, 35 min and 5.0 GB). che was timed flat from the flow's
-database in that copy, with the SDC before the port list was refreshed
-(below), which changes none of che's budgets.
+(4 min and 1.1 GB, 35 min and 5.0 GB).
 ing and link were not run again, because nothing in their RTL has changed
 since their runs except an elaboration check of NKR_LINK_FLUSH_CYC, and
 none of their ports changed class.
@@ -226,7 +224,6 @@ The setup misses are the following.
 | unit | worst path | cause |
 | --- | --- | --- |
 | inv | `u_rows` elastic FIFO read to the row maxima `rmax_q` and `emax_q`, -304 ps, and the squares, field and noise stages down to -143 ps | the FIFO read mux and the compare tree of the row maxima share one cycle, and the elimination step itself misses by 91 ps at the 24x24 multiplies of its update lanes |
-| che | accumulator RAM read select to the final sums, -28 ps, and the residual adder tree, -23 ps | ABC drives the hold mux select of the accumulator RAMs, 1,664 loads, through a chain of 30 buffers before placement, and relaxes the adder tree to the same delay |
 | mac | `dl_mac_set` to `mac_dl_ready`, -201 ps, one end point | a path from a port driven through logic to another, so the two half periods leave nothing for the five gates in mac |
 | wgen | `wst_rd_data`, `wst_ld0_meta` and `wst_ld1_meta` to the array outputs, -35 ps, 3,456 end points | one buffer between two ports that both carry the half-period budget |
 
@@ -234,6 +231,12 @@ The register-to-register slack of mac is +648 ps and that of wgen +891 ps.
 The mac and wgen misses are budget conflicts of paths that cross a unit
 through logic, which the half-period rule cannot split. They need a budget
 of their own, as the weight-store grant loop has, or a register at one end.
+
+che missed by 28 ps at 92 end points when its accumulator was flattened into
+it, because ABC drove the select of the accumulator RAM's read hold, 1,664
+loads, through a chain of 30 buffers and relaxed the residual adder tree to
+the same delay. The accumulator is now kept as a module of its own, whose
+register paths have +678 ps.
 
 The hold figures at BC are before clock tree synthesis and hold repair, and
 the layout repairs them (below). The figure of -2 ps is that of a register
