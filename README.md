@@ -171,11 +171,11 @@ over-long stage, therefore failed although the stage alone met the period
 (`make synth-probe`, probes relax and split). The replicated block of each
 large unit (a complex MAC and the carry-save trees of mac, a complex MAC of
 gram, a lane of dl, the lanes and terms of che, an elimination step of inv)
-is a module of its own, as is che's accumulator, which `syn/canonicalize.tcl` merges across its
+is a module of its own, which `syn/canonicalize.tcl` merges across its
 instances and keeps, so that ABC maps it once and relaxes it only to its own
 longest path. Each instance is compared with its own submodules flattened
-into it, because their names carry the instance path. The rest of each unit
-is flattened.
+into it, because their names carry the instance path. che's accumulator is
+kept in the same way. The rest of each unit is flattened.
 
 A unit with kept modules is not timed flat, because OpenROAD took 7.4 GB to
 time gram flat and ran out of memory on mac. `syn/timing_module.tcl` times
@@ -187,7 +187,7 @@ input slew, so they are made a second time with each input at the slowest
 and fastest slew that the first pass found at that pin. On the same gram
 netlist the models gave the flat run's worst setup (+200 ps), input and
 output slack and hold (+2 ps), and +354 ps on register paths where the flat
-run gave +380 ps, in 4 min and 1.1 GB against 23 min and 7.6 GB. Models
+run gave +380 ps, in 4 min and 1.1 GB against 23 min and 7.4 GB. Models
 made at the driving cell of the SDC alone gave +435 ps, because one
 unbuffered register drives every complex MAC with a 497 ps slew.
 
@@ -211,13 +211,14 @@ of a unit with kept modules count every copy.
 
 The wall times are those of a machine loaded two to six times over its
 cores. The area includes the RAM macros, of which wst holds 153 and link 96.
-The netlists of gram and mac were synthesized by the same make target on a
-copy of commit 8cd8eb0 (4 min and 3.5 GB, 10 min and 2.3 GB), where mac's
-database step then ran out of memory, and were timed here with the models
-(4 min and 1.1 GB, 35 min and 5.0 GB).
-ing and link were not run again, because nothing in their RTL has changed
-since their runs except an elaboration check of NKR_LINK_FLUSH_CYC, and
-none of their ports changed class.
+seq, post, gram and mac were run by `make synth` of commit 8cd8eb0, whose
+synthesis and flat timing steps are those of this release. The netlists of
+gram and mac from those runs (4 min and 3.5 GB, 10 min and 2.3 GB, after
+which mac's database step ran out of memory) were then timed with the
+models (4 min and 1.1 GB, 35 min and 5.0 GB). ing and link were not run
+again, because nothing in their RTL has changed since their runs except an
+elaboration check of NKR_LINK_FLUSH_CYC, and none of their ports changed
+class.
 
 The setup misses are the following.
 
