@@ -68,15 +68,17 @@ setup of mac at full size                 -201 ps from ``dl_mac_set`` to
 setup of wgen at full size                -35 ps from the weight-store read data
                                           and metadata, which wgen passes to the
                                           array through one buffer, for the same
-                                          reason as mac (``make synth-wgen``)
+                                          reason as mac, since the refreshed
+                                          port list gives them the half-period
+                                          budget (``make synth-wgen``)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
                                           minimum budget of chip ports, che
                                           -22 ps from the pilot write data port
                                           into its table macro, and -2 ps at RAM
-                                          and register-file write data in every
-                                          other unit but gram and wst
+                                          and register-file write data in ing,
+                                          che, inv, wgen, mac, post, link and dl
                                           (``make synth``), all before clock
                                           tree synthesis and hold repair
 ========================================  ==========================================
