@@ -18,11 +18,9 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-make synth on the full design               seq, ing, dl, wst and link have
-                                            full-size rows on this release's RTL,
-                                            post a setup figure and wgen a cell
-                                            count; che, inv, gram and mac were not
-                                            synthesized on this release (README,
+make synth on the full design               every unit has a full-size row on this
+                                            release's RTL, and inv, mac and wgen
+                                            miss setup (section 3, README,
                                             Synthesis)
 make pnr                                    eleven layouts finished on this
                                             release with no negative slack and no
@@ -54,17 +52,23 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-timing of che, inv, gram, mac and wgen    ``make synth-<unit>`` was not run on
-at full size                              this release's RTL, or ended before its
-                                          timing report; the earlier che figure
-                                          (-284 ps) came from mapping every copy
-                                          of its lanes flat, which the merged
-                                          lane modules of this release replace
-grant loop segments in wgen and gram      the launch and capture segments are not
-                                          measured, because wgen and gram did not
-                                          finish their timing; the grant segment
-                                          of wst uses at most 282 ps of its
-                                          500 ps (``make synth-wst``)
+setup of inv at full size                 -304 ps from the elastic FIFO read of
+                                          ``nkr_inv_rows`` to its row maxima,
+                                          which share one cycle, and -91 ps at
+                                          the 24x24 multiplies of the update
+                                          lanes of each elimination step, after
+                                          two attempts (``make synth-inv``)
+setup of mac at full size                 -201 ps from ``dl_mac_set`` to
+                                          ``mac_dl_ready``, a path through mac
+                                          between two ports that carry the
+                                          half-period budget, so it has no
+                                          time in mac (``make synth-mac``)
+setup of wgen at full size                -35 ps from the weight-store read data
+                                          and metadata, which wgen passes to the
+                                          array through one buffer, for the same
+                                          reason as mac, since the refreshed
+                                          port list gives them the half-period
+                                          budget (``make synth-wgen``)
 wst unit test, build 1 (wst:1:1 and       a bundle of a superseded generation
 wst:1:2)                                  is freed as soon as it turns valid, so
                                           the uplink load that waits on it gets
@@ -85,9 +89,11 @@ wst:1:2)                                  is freed as soon as it turns valid, so
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
-                                          minimum budget of chip ports, and
-                                          link, ing and dl -2 ps at RAM and
-                                          register-file write data
+                                          minimum budget of chip ports, che
+                                          -22 ps from the pilot write data port
+                                          into its table macro, and -2 ps at RAM
+                                          and register-file write data in ing,
+                                          che, inv, wgen, mac, post, link and dl
                                           (``make synth``), all before clock
                                           tree synthesis and hold repair
 layout of wst at 16_4_2                   missed after two attempts, the first
