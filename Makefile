@@ -445,143 +445,165 @@ pnr-rows:
 # ----------------------------------------------------------------------------
 # Gate-level checks (outside CI)
 # ----------------------------------------------------------------------------
-# The netlist is built at GATE_BUILD from the netlists that the flow
-# synthesizes for layout (make pnr-size), one a unit, and the top level
-# synthesized with its units as blackboxes. Synthesized whole, nkr_top did
-# not leave Yosys' first optimization passes within 4 GB. The units of
-# GATE_UNITS are gates and the rest RTL. Verilator stays within 4 GB with
-# about 60,000 cells of gates (seq and wst, or wgen), and Icarus with about
-# 200,000.
+# nkr_top is synthesized at GATE_BUILD in one Yosys run of the flow, with
+# each unit and each replicated module of syn/config.mk kept as a level of
+# hierarchy (NKR_SYNTH_HIER), so that Yosys maps one unit at a time. Flat, it
+# did not leave Yosys' first passes within 4 GB. The flow stops after Yosys.
 #
-# gate-sim runs GATE_TEST of tb_top on the netlist in Verilator, with the
-# cells' Liberty functions written out by Yosys, the RAM macro models of
-# dv/models and none of the bound checkers, which need the RTL hierarchy.
-# The harness sets the build parameters of nkr_top, which the netlist no
-# longer has (PINNOTFOUND). gate-x starts the netlist from X in Icarus with
-# the PDK's cell models and checks the control outputs after both resets.
-GATE_BUILD     ?= 16_4_2
-GATE_TEST      ?= gate_smoke
-GATE_SEED      ?= 1
-GATE_UNITS     ?= seq wst
-GATE_RTL_UNITS ?= ing gram inv wgen post dl link che mac
-GATE_DIR       := $(BUILD_DIR)/gate/$(GATE_BUILD)
-GATE_CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_LIBS       = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-GATE_CELL_LIBS  = $(addprefix $(GATE_LIBS)/asap7sc7p5t_,AO_RVT_TT_nldm_211120.lib.gz \
+# The units of GATE_UNITS stay gates and the others are swapped back to RTL
+# in the netlist, to fit a simulator's memory. gate-sim runs GATE_TEST of
+# tb_top on the netlist in Verilator, with the cells' Liberty functions
+# written out by Yosys, the RAM macro models of dv/models and none of the
+# bound checkers, which need the RTL hierarchy. gate-x starts the netlist
+# from X in Icarus with the PDK's cell models and checks the control outputs
+# after both resets.
+GATE_BUILD      ?= 16_4_2
+GATE_TEST       ?= gate_smoke
+GATE_SEED       ?= 1
+GATE_OPT        ?= -O1
+GATE_ALL_UNITS  := seq ing che wst gram inv wgen mac post dl link
+GATE_UNITS      ?= $(GATE_ALL_UNITS)
+GATE_RTL_UNITS   = $(filter-out $(GATE_UNITS),$(GATE_ALL_UNITS))
+GATE_DIR        := $(BUILD_DIR)/gate/$(GATE_BUILD)
+GATE_CELLS      := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIBS        = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_CELL_LIBS   = $(addprefix $(GATE_LIBS)/asap7sc7p5t_,AO_RVT_TT_nldm_211120.lib.gz \
   INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib \
   SIMPLE_RVT_TT_nldm_211120.lib.gz)
-gate_build      = $(subst _, ,$(GATE_BUILD))
-gate_params     = NKR_ANTENNAS=$(word 1,$(gate_build)) NKR_LAYERS=$(word 2,$(gate_build)) \
+GATE_MACROS      = $(basename $(notdir $(wildcard dv/models/*.v)))
+GATE_TOP         = $(GATE_DIR)/flow/results/asap7/nkr_top/$(GATE_BUILD)/1_2_yosys.v
+GATE_STAT        = $(GATE_DIR)/flow/reports/asap7/nkr_top/$(GATE_BUILD)/synth_stat.txt
+gate_build       = $(subst _, ,$(GATE_BUILD))
+gate_params      = NKR_ANTENNAS=$(word 1,$(gate_build)) NKR_LAYERS=$(word 2,$(gate_build)) \
   NKR_PRBS=$(word 3,$(gate_build))
-NKR_ALL_MACROS  = $(basename $(notdir $(wildcard dv/models/*.v)))
-GATE_TOP        = $(GATE_DIR)/flow/results/asap7/nkr_top/$(GATE_BUILD)/1_2_yosys.v
-GATE_UNIT_NETS  = $(GATE_UNITS:%=$(PNR_DIR)/results/asap7/nkr_%/$(GATE_BUILD)/1_2_yosys.v)
-GATE_MACROS     = $(sort $(shell cat $(GATE_UNIT_NETS) 2>/dev/null | grep -ohE '\<fake(ram|regfile)[0-9a-z_]+'))
 
-gate-netlist: $(GATE_DIR)/nkr_top_gates.v
+# Cells of the netlist and of each unit, from the flow's statistics
+gate-netlist: $(GATE_TOP)
+	@awk '/^=== / { module = $$2 } /^ +[0-9]+ +[0-9.]+ +cells$$/ && module != "" \
+	  { sub(/\$$.*/, "", module); printf "%-10s %9d cells\n", module, $$1; module = "" }' $(GATE_STAT)
+	@awk -F': ' '/Elapsed \(wall clock\)/ { wall = $$2 } /Maximum resident/ \
+	  { printf "synthesis of nkr_top: %s wall, %.0f MB peak\n", wall, $$2 / 1024 }' $(GATE_DIR)/synth.time
 
-# The flow stops after Yosys, since OpenSTA cannot read blackbox parameters.
-$(GATE_TOP): $(FILELIST) | flow_home
+$(GATE_TOP): $(FILELIST) syn/config.mk | flow_home
 	@mkdir -p $(GATE_DIR)
-	@echo "synthesis of the top level of nkr_top at build $(GATE_BUILD)"
-	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=2 \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(GATE_DIR)/flow) \
-	  DESIGN_NAME=nkr_top FLOW_VARIANT=$(GATE_BUILD) $(gate_params) \
-	  SYNTH_BLACKBOXES="$(GATE_UNITS:%=nkr_%) $(GATE_RTL_UNITS:%=nkr_%)" \
+	@echo "synthesis of nkr_top at build $(GATE_BUILD)"
+	@/usr/bin/time -v -o $(GATE_DIR)/synth.time $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  NUM_CORES=2 DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(GATE_DIR)/flow) \
+	  DESIGN_NAME=nkr_top FLOW_VARIANT=$(GATE_BUILD) $(gate_params) NKR_SYNTH_HIER=1 \
 	  $(abspath $@) > $(GATE_DIR)/synth.log 2>&1 \
 	  || { echo "synthesis of nkr_top failed, see $(GATE_DIR)/synth.log" >&2; exit 1; }
 
-$(PNR_DIR)/results/asap7/nkr_%/$(GATE_BUILD)/1_2_yosys.v: | flow_home
-	@$(MAKE) --no-print-directory pnr-size PNR_UNIT=$* PNR_BUILD=$(GATE_BUILD)
-
 # Every macro of the netlist needs a model in dv/models
-gate-models: $(GATE_UNIT_NETS)
-	@for macro in $(GATE_MACROS); do test -f dv/models/$$macro.v \
+gate-models: $(GATE_TOP)
+	@for macro in $$(grep -ohE '\<fake(ram|regfile)[0-9a-z_]+' $< | sort -u); do test -f dv/models/$$macro.v \
 	  || { echo "no simulation model dv/models/$$macro.v" >&2; exit 1; }; done
 
-# The unit lists are kept in a file that changes only with them, so that a
-# change of either rebuilds the netlist
+# The unit list is kept in a file that changes only with it, so that a
+# change rebuilds the netlists
 $(GATE_DIR)/units.txt: FORCE
 	@mkdir -p $(@D)
 	@echo "gates: $(GATE_UNITS); RTL: $(GATE_RTL_UNITS)" | cmp -s - $@ \
 	  || echo "gates: $(GATE_UNITS); RTL: $(GATE_RTL_UNITS)" > $@
 
-$(GATE_DIR)/nkr_top_gates.v: $(GATE_TOP) $(GATE_UNIT_NETS) $(GATE_DIR)/units.txt dv/gate/gate_params.pl
-	@perl dv/gate/gate_params.pl "$(GATE_UNITS)" "$(GATE_RTL_UNITS)" < $(GATE_TOP) > $@
-	@cat $(GATE_UNIT_NETS) >> $@
+# A unit kept as RTL takes the place of its gates under the same instance
+# name (dv/gate/gate_units.pl). For Verilator it takes the build parameters,
+# which nkr_link does not have (PINNOTFOUND), and for Icarus none. Every
+# module of the netlist for Verilator is a file of its own in a library
+# directory and every kept module a hierarchical block, verilated once
+# however many copies it has, because the netlist does not fit in memory
+# flat. Its cells are the Liberty functions written out by Yosys.
+$(GATE_DIR)/sim/netlist/nkr_top.v: $(GATE_TOP) $(GATE_DIR)/units.txt dv/gate/gate_units.pl
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@perl dv/gate/gate_units.pl --split $(@D) "$(GATE_RTL_UNITS)" "$(gate_params)" < $(GATE_TOP) > /dev/null
+	@{ echo '`verilator_config'; for file in $(@D)/*.v; do module=$$(basename $$file .v); \
+	  [[ $$module == nkr_top ]] || echo "hier_block -module \"$$module\""; done; } > $(GATE_DIR)/sim/hier.vlt
 
-# The netlist in Yosys' own gates, from the cells' Liberty functions, for
-# Verilator
-$(GATE_DIR)/nkr_top_cells.v: $(GATE_DIR)/nkr_top_gates.v
-	@$(YOSYS) -q -l $(GATE_DIR)/cells.log -p " \
-	  $(foreach lib,$(GATE_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
-	  $(foreach macro,$(GATE_MACROS),read_liberty -lib $(GATE_LIBS)/$(macro).lib;) \
-	  read_verilog $<; flatten; opt_clean; write_verilog -noattr $@"
+$(GATE_DIR)/sim/cells.v: | flow_home
+	@mkdir -p $(@D)
+	@$(YOSYS) -q -l $(GATE_DIR)/sim/cells.log -p " \
+	  $(foreach lib,$(GATE_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@"
 
 # Sources of both checks besides the netlist
-gate_rtl    = -f rtl/common/common.f $(foreach unit,$(GATE_RTL_UNITS),-f rtl/$(unit)/nkr_$(unit).f)
+gate_rtl    = $(if $(GATE_RTL_UNITS),-f rtl/common/common.f $(foreach unit,$(GATE_RTL_UNITS),-f rtl/$(unit)/nkr_$(unit).f))
 gate_models = $(wildcard dv/models/*.v)
 
-gate-sim: gate-models $(GATE_DIR)/nkr_top_cells.v
-	@mkdir -p $(GATE_DIR)/sim
+gate-sim: gate-models $(GATE_DIR)/sim/netlist/nkr_top.v $(GATE_DIR)/sim/cells.v
 	@printf '`include "%s.svh"\n\ntask automatic nkr_run_test(string name);\n  case (name)\n    "%s": test_%s();\n    default: $$display("FAIL tb_top: no test named %%s", name);\n  endcase\nendtask\n' \
 	  $(GATE_TEST) $(GATE_TEST) $(GATE_TEST) > $(GATE_DIR)/sim/nkr_tests.svh
+	@{ echo "+incdir+rtl/include"; echo "+define+NKR_ASAP7_MACROS"; echo "-y $(GATE_DIR)/sim/netlist"; echo "$(GATE_DIR)/sim/netlist/nkr_top.v"; \
+	  echo "$(GATE_DIR)/sim/cells.v"; echo "$(gate_rtl)"; printf '%s\n' $(gate_models); } > $(GATE_DIR)/sim/lib.f
+	@echo "gate-level build of nkr_top at $(GATE_BUILD), gates: $(GATE_UNITS)"
+	@rm -rf $(GATE_DIR)/sim/lib $(GATE_DIR)/sim/obj
+	@/usr/bin/time -v -o $(GATE_DIR)/sim/lib.time $(VERILATOR) --cc --lib-create nkr_top --hierarchical --assert \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND --x-assign unique --x-initial unique --timescale 1ns/1ps \
+	  --output-split-cfuncs 1000 --top-module nkr_top -Mdir $(GATE_DIR)/sim/lib $(GATE_DIR)/sim/hier.vlt \
+	  -f $(GATE_DIR)/sim/lib.f > $(GATE_DIR)/sim/build.log 2>&1 \
+	  && /usr/bin/time -v -o $(GATE_DIR)/sim/lib_compile.time make -j 2 -C $(GATE_DIR)/sim/lib -f Vnkr_top.mk \
+	  OPT_FAST=$(GATE_OPT) >> $(GATE_DIR)/sim/build.log 2>&1 \
+	  || { echo "gate-level build failed, see $(GATE_DIR)/sim/build.log" >&2; exit 1; }
 	@{ grep -v -e '^+define+NKR_TOP_BINDS' -e '^dv/checkers/' dv/top/common/tb.f; \
-	  echo "+incdir+dv/gate"; echo "+incdir+$(GATE_DIR)/sim"; echo "+define+NKR_ASAP7_MACROS"; \
-	  echo "dv/gate/nkr_gate_binds.sv"; echo "$(GATE_DIR)/nkr_top_cells.v"; \
-	  echo "$(gate_rtl)"; printf '%s\n' $(gate_models); } > $(GATE_DIR)/sim/tb.f
-	@echo "gate-level build of tb_top at $(GATE_BUILD)"
-	@/usr/bin/time -v -o $(GATE_DIR)/sim/build.time $(VERILATOR) --cc --exe --main --timing --assert \
+	  echo "+incdir+dv/gate"; echo "+incdir+$(GATE_DIR)/sim"; echo "dv/gate/nkr_gate_binds.sv"; \
+	  echo "$(GATE_DIR)/sim/lib/nkr_top.sv"; } > $(GATE_DIR)/sim/tb.f
+	@echo "build of tb_top on the netlist"
+	@libs="$$(find $(abspath $(GATE_DIR))/sim/lib -name 'lib*.a' | sort)"; \
+	  /usr/bin/time -v -o $(GATE_DIR)/sim/build.time $(VERILATOR) --cc --exe --main --timing --assert \
 	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND --x-assign unique --x-initial unique --timescale 1ns/1ps \
 	  --output-split-cfuncs 1000 -CFLAGS -I$(CURDIR) --top-module tb_top -Mdir $(GATE_DIR)/sim/obj -o tb \
-	  $(foreach param,$(gate_params),-G$(param)) -GCHIPS=1 -f $(GATE_DIR)/sim/tb.f \
-	  > $(GATE_DIR)/sim/build.log 2>&1 \
-	  && make -j 2 -C $(GATE_DIR)/sim/obj -f Vtb_top.mk -f $(CURDIR)/dv/top/common/tb_compile.mk \
+	  $(foreach param,$(gate_params),-G$(param)) -GCHIPS=1 -f $(GATE_DIR)/sim/tb.f $$libs $$libs \
 	  >> $(GATE_DIR)/sim/build.log 2>&1 \
+	  && /usr/bin/time -v -o $(GATE_DIR)/sim/compile.time make -j 2 -C $(GATE_DIR)/sim/obj -f Vtb_top.mk \
+	  -f $(CURDIR)/dv/top/common/tb_compile.mk >> $(GATE_DIR)/sim/build.log 2>&1 \
 	  || { echo "gate-level build failed, see $(GATE_DIR)/sim/build.log" >&2; exit 1; }
-	@SECONDS=0; $(GATE_DIR)/sim/obj/tb +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(GATE_SEED) > $(GATE_DIR)/sim/run.log 2>&1; code=$$?; \
-	  echo "run took $$SECONDS s" >> $(GATE_DIR)/sim/run.log; \
+	@/usr/bin/time -v -o $(GATE_DIR)/sim/run.time $(GATE_DIR)/sim/obj/tb +test=$(GATE_TEST) +seed=$(GATE_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) > $(GATE_DIR)/sim/run.log 2>&1; code=$$?; \
 	  if [[ $$code -eq 0 ]] && ! grep -q -e '^FAIL' -e '%Error' $(GATE_DIR)/sim/run.log \
 	    && grep -q -E '^PASS (tb_)?$(GATE_TEST)( |$$)' $(GATE_DIR)/sim/run.log; \
 	  then echo "PASS gate-sim $(GATE_TEST):$(GATE_BUILD):$(GATE_SEED)"; \
 	  else echo "FAIL gate-sim $(GATE_TEST):$(GATE_BUILD):$(GATE_SEED) (exit code $$code, see $(GATE_DIR)/sim/run.log)"; \
 	  exit 1; fi
+	@awk -F': ' '/Elapsed \(wall clock\)/ { wall = $$2 } /Maximum resident/ \
+	  { step = FILENAME; sub(/.*\//, "", step); sub(/\.time$$/, "", step); \
+	  printf "%-12s %10s wall %7.0f MB peak\n", step, wall, $$2 / 1024 }' \
+	  $(foreach step,lib lib_compile build compile run,$(GATE_DIR)/sim/$(step).time)
 
 # Icarus cannot read the RTL, whose port lists take their widths from
 # headers included after them, so the RTL units are written out by Yosys
 # after elaboration, with their flops as plain registers and no initial
 # values, and take no parameters in the netlist.
-$(GATE_DIR)/x/nkr_top_x.v: $(GATE_DIR)/nkr_top_gates.v $(GATE_DIR)/units.txt
+$(GATE_DIR)/x/nkr_top_x.v: $(GATE_TOP) $(GATE_DIR)/units.txt dv/gate/gate_units.pl
 	@mkdir -p $(@D)
-	@perl dv/gate/gate_params.pl "$(GATE_RTL_UNITS)" "" < $< > $@
+	@perl dv/gate/gate_units.pl "$(GATE_RTL_UNITS)" "" < $(GATE_TOP) > $@
 
-$(GATE_DIR)/x/nkr_rtl_units.v: $(FILELIST) $(GATE_DIR)/units.txt
+$(GATE_DIR)/x/rtl_%.v: $(FILELIST)
 	@mkdir -p $(@D)
-	@rm -f $@.parts
-	@for unit in $(GATE_RTL_UNITS); do $(YOSYS) -q -l $(GATE_DIR)/x/rtl_$$unit.log -p " \
-	  $(foreach lib,$(NKR_ALL_MACROS),read_liberty -lib $(GATE_LIBS)/$(lib).lib;) \
+	@$(YOSYS) -q -l $(GATE_DIR)/x/rtl_$*.log -p " \
+	  $(foreach lib,$(GATE_MACROS),read_liberty -lib $(GATE_LIBS)/$(lib).lib;) \
 	  read_slang -D SYNTHESIS -D NKR_ASAP7_MACROS --ignore-assertions --allow-use-before-declare \
-	  -f $(FILELIST) --top nkr_$$unit $(foreach param,$(gate_params),-G $(param)) \
-	  $(NKR_ALL_MACROS:%=--blackboxed-module %); \
-	  setattr -unset init; hierarchy -top nkr_$$unit; proc; flatten; bmuxmap; demuxmap; bwmuxmap; \
-	  opt_clean; write_verilog -noattr -selected $(GATE_DIR)/x/rtl_$$unit.v" \
-	  && cat $(GATE_DIR)/x/rtl_$$unit.v >> $@.parts \
-	  || { echo "Yosys failed on $$unit, see $(GATE_DIR)/x/rtl_$$unit.log" >&2; exit 1; }; done
-	@mv $@.parts $@
+	  -f $(FILELIST) --top nkr_$* $(foreach param,$(gate_params),-G $(param)) \
+	  $(GATE_MACROS:%=--blackboxed-module %); \
+	  setattr -unset init; hierarchy -top nkr_$*; proc; flatten; bmuxmap; demuxmap; bwmuxmap; \
+	  opt_clean; write_verilog -noattr -selected $@" \
+	  || { echo "Yosys failed on $*, see $(GATE_DIR)/x/rtl_$*.log" >&2; exit 1; }
+
+$(GATE_DIR)/x/nkr_rtl_units.v: $(GATE_RTL_UNITS:%=$(GATE_DIR)/x/rtl_%.v) $(GATE_DIR)/units.txt
+	@cat $(filter %.v,$^) /dev/null > $@
 
 # The PDK's cell models, whose flops start at X, and no initial values
-gate-x: gate-models $(GATE_DIR)/x/nkr_top_x.v $(if $(GATE_RTL_UNITS),$(GATE_DIR)/x/nkr_rtl_units.v)
-	@echo "gate-level X check at $(GATE_BUILD)"
-	@iverilog -g2012 -o $(GATE_DIR)/x/tb_gate_x -s tb_gate_x \
-	  $(GATE_DIR)/x/nkr_top_x.v $(if $(GATE_RTL_UNITS),$(GATE_DIR)/x/nkr_rtl_units.v) $(gate_models) \
+gate-x: gate-models $(GATE_DIR)/x/nkr_top_x.v $(GATE_DIR)/x/nkr_rtl_units.v
+	@echo "gate-level X check at $(GATE_BUILD), gates: $(GATE_UNITS)"
+	@/usr/bin/time -v -o $(GATE_DIR)/x/build.time iverilog -g2012 -o $(GATE_DIR)/x/tb_gate_x -s tb_gate_x \
+	  $(GATE_DIR)/x/nkr_top_x.v $(GATE_DIR)/x/nkr_rtl_units.v $(gate_models) \
 	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v dv/gate/tb_gate_x.v \
 	  > $(GATE_DIR)/x/build.log 2>&1 \
 	  || { echo "gate-level X build failed, see $(GATE_DIR)/x/build.log" >&2; exit 1; }
-	@vvp -n $(GATE_DIR)/x/tb_gate_x > $(GATE_DIR)/x/run.log 2>&1; code=$$?; \
-	  grep -e '^PASS' -e '^FAIL' $(GATE_DIR)/x/run.log; \
+	@/usr/bin/time -v -o $(GATE_DIR)/x/run.time vvp -n $(GATE_DIR)/x/tb_gate_x > $(GATE_DIR)/x/run.log 2>&1; \
+	  code=$$?; grep -e '^PASS' -e '^FAIL' $(GATE_DIR)/x/run.log; \
 	  [[ $$code -eq 0 ]] && ! grep -q '^FAIL' $(GATE_DIR)/x/run.log && grep -q '^PASS gate_x' $(GATE_DIR)/x/run.log \
 	  || { echo "FAIL gate-x (exit code $$code, see $(GATE_DIR)/x/run.log)"; exit 1; }
+	@awk -F': ' '/Elapsed \(wall clock\)/ { wall = $$2 } /Maximum resident/ \
+	  { printf "%-8s %10s wall %7.0f MB peak\n", FILENAME ~ /build/ ? "build" : "run", wall, $$2 / 1024 }' \
+	  $(GATE_DIR)/x/build.time $(GATE_DIR)/x/run.time
 
 # Arithmetic timing probes: each probe through synthesis and floorplan in
 # each flow variant, then one table row a pipeline stage.

@@ -107,6 +107,10 @@ nkr_shared_nkr_inv  = nkr_inv_stage
 nkr_shared_nkr_dl   = nkr_dl_lane
 nkr_shared_nkr_che  = nkr_che_est_comp nkr_che_resid_scale nkr_che_dsp_lane
 
+# The gate-level netlist of nkr_top keeps every unit as well (make gate-netlist)
+nkr_shared_nkr_top  = $(addprefix nkr_,seq ing che wst gram inv wgen mac post dl link) \
+                      $(foreach unit,mac gram inv dl che,$(nkr_shared_nkr_$(unit)))
+
 ifeq ($(NKR_SYNTH_HIER),1)
   export SYNTH_CANONICALIZE_TCL = $(NKR_ROOT)/syn/canonicalize.tcl
   export NKR_SHARED_MODULES     = $(nkr_shared_$(DESIGN_NAME))
