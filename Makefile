@@ -477,10 +477,9 @@ gate_build       = $(subst _, ,$(GATE_BUILD))
 gate_params      = NKR_ANTENNAS=$(word 1,$(gate_build)) NKR_LAYERS=$(word 2,$(gate_build)) \
   NKR_PRBS=$(word 3,$(gate_build))
 
-# Cells of the netlist and of each unit, from the flow's statistics
+# Cells of the netlist and of each kept module, from the flow's statistics
 gate-netlist: $(GATE_TOP)
-	@awk '/^=== / { module = $$2 } /^ +[0-9]+ +[0-9.]+ +cells$$/ && module != "" \
-	  { sub(/\$$.*/, "", module); printf "%-10s %9d cells\n", module, $$1; module = "" }' $(GATE_STAT)
+	@sed -n '/^=== design hierarchy ===/,/ wires$$/p' $(GATE_STAT) | grep -E '^ +[0-9]+ +[0-9.E+]+ +[a-z]'
 	@awk -F': ' '/Elapsed \(wall clock\)/ { wall = $$2 } /Maximum resident/ \
 	  { printf "synthesis of nkr_top: %s wall, %.0f MB peak\n", wall, $$2 / 1024 }' $(GATE_DIR)/synth.time
 
@@ -528,6 +527,12 @@ $(GATE_DIR)/sim/cells.v: | flow_home
 gate_rtl    = $(if $(GATE_RTL_UNITS),-f rtl/common/common.f $(foreach unit,$(GATE_RTL_UNITS),-f rtl/$(unit)/nkr_$(unit).f))
 gate_models = $(wildcard dv/models/*.v)
 
+# The netlist is verilated into a library with its kept modules as
+# hierarchical blocks, and tb_top is built on that library, because the
+# blocks cannot be verilated with --timing next to the testbench's package.
+# Verilator runs the blocks' make itself while it holds the whole netlist in
+# memory, so it is given a make that does nothing and they are made after it
+# exits.
 gate-sim: gate-models $(GATE_DIR)/sim/netlist/nkr_top.v $(GATE_DIR)/sim/cells.v
 	@printf '`include "%s.svh"\n\ntask automatic nkr_run_test(string name);\n  case (name)\n    "%s": test_%s();\n    default: $$display("FAIL tb_top: no test named %%s", name);\n  endcase\nendtask\n' \
 	  $(GATE_TEST) $(GATE_TEST) $(GATE_TEST) > $(GATE_DIR)/sim/nkr_tests.svh
@@ -535,10 +540,12 @@ gate-sim: gate-models $(GATE_DIR)/sim/netlist/nkr_top.v $(GATE_DIR)/sim/cells.v
 	  echo "$(GATE_DIR)/sim/cells.v"; echo "$(gate_rtl)"; printf '%s\n' $(gate_models); } > $(GATE_DIR)/sim/lib.f
 	@echo "gate-level build of nkr_top at $(GATE_BUILD), gates: $(GATE_UNITS)"
 	@rm -rf $(GATE_DIR)/sim/lib $(GATE_DIR)/sim/obj
-	@/usr/bin/time -v -o $(GATE_DIR)/sim/lib.time $(VERILATOR) --cc --lib-create nkr_top --hierarchical --assert \
-	  -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND --x-assign unique --x-initial unique --timescale 1ns/1ps \
-	  --output-split-cfuncs 1000 --top-module nkr_top -Mdir $(GATE_DIR)/sim/lib $(GATE_DIR)/sim/hier.vlt \
-	  -f $(GATE_DIR)/sim/lib.f > $(GATE_DIR)/sim/build.log 2>&1 \
+	@MAKE=true /usr/bin/time -v -o $(GATE_DIR)/sim/plan.time $(VERILATOR) --cc --lib-create nkr_top --hierarchical \
+	  --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND --x-assign unique --x-initial unique \
+	  --timescale 1ns/1ps --output-split-cfuncs 1000 --top-module nkr_top -Mdir $(GATE_DIR)/sim/lib \
+	  $(GATE_DIR)/sim/hier.vlt -f $(GATE_DIR)/sim/lib.f > $(GATE_DIR)/sim/build.log 2>&1 \
+	  && /usr/bin/time -v -o $(GATE_DIR)/sim/lib.time make -C $(GATE_DIR)/sim/lib -f Vnkr_top_hier.mk \
+	  hier_verilation >> $(GATE_DIR)/sim/build.log 2>&1 \
 	  && /usr/bin/time -v -o $(GATE_DIR)/sim/lib_compile.time make -j 2 -C $(GATE_DIR)/sim/lib -f Vnkr_top.mk \
 	  OPT_FAST=$(GATE_OPT) >> $(GATE_DIR)/sim/build.log 2>&1 \
 	  || { echo "gate-level build failed, see $(GATE_DIR)/sim/build.log" >&2; exit 1; }
@@ -565,7 +572,7 @@ gate-sim: gate-models $(GATE_DIR)/sim/netlist/nkr_top.v $(GATE_DIR)/sim/cells.v
 	@awk -F': ' '/Elapsed \(wall clock\)/ { wall = $$2 } /Maximum resident/ \
 	  { step = FILENAME; sub(/.*\//, "", step); sub(/\.time$$/, "", step); \
 	  printf "%-12s %10s wall %7.0f MB peak\n", step, wall, $$2 / 1024 }' \
-	  $(foreach step,lib lib_compile build compile run,$(GATE_DIR)/sim/$(step).time)
+	  $(foreach step,plan lib lib_compile build compile run,$(GATE_DIR)/sim/$(step).time)
 
 # Icarus cannot read the RTL, whose port lists take their widths from
 # headers included after them, so the RTL units are written out by Yosys
