@@ -39,13 +39,17 @@ make pnr                                    five layouts finished on this releas
                                             layout size, and the rest of mac, gram
                                             and che was not laid out (README,
                                             Layout)
-gate-level simulation of the whole netlist  ``make gate-sim`` passes with two or
-                                            three units as gates at a time (seq,
-                                            wst, wgen), because nkr_top synthesized
-                                            whole did not leave Yosys within 4 GB
-                                            and a Verilator build of more gate-level
-                                            units went past 4.5 GB; che and mac
-                                            stay RTL in every run
+gate-level simulation of the whole netlist  nkr_top is synthesized whole, with each
+                                            unit kept as a level of hierarchy, but no
+                                            run holds every unit as gates: Verilator
+                                            stopped at 10.3 GB on che's own module of
+                                            302,329 cells and at 11.9 GB on mac's of
+                                            113,683, inv, link, post and ing were
+                                            not run as gates in ``make gate-sim``,
+                                            and Icarus needs about 12 KB a cell, so
+                                            mac, che, inv, dl and gram do not fit a
+                                            ``make gate-x`` run within 7 GB (README,
+                                            Gate-level checks)
 ==========================================  ==========================================
 
 3. Failing tests and unmet targets

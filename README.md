@@ -315,21 +315,77 @@ accumulator add with the 150 ps register budget, which is optimistic
 
 ## Gate-level checks
 
-`make gate-sim` builds the netlist at 16_4_2 from the flow's per-unit
-netlists and a top level synthesized with its units as blackboxes, because
-nkr_top synthesized whole did not leave Yosys' first passes within 4 GB. The
-units of `GATE_UNITS` are gates and the rest stay RTL, and the test
-`gate_smoke` (smoke over 2 PRBs) runs on it in Verilator with the cells'
-Liberty functions and the RAM models of `dv/models`. With seq, wst and the
-top level as gates it passed, every one of 72 output REs equal to the model,
-and with wgen as gates it passed. Larger sets of gate-level units went past
-4.5 GB in Verilator and were not run, and che and mac stayed RTL in every run.
+`make gate-netlist` synthesizes nkr_top whole at the smallest legal build
+(16 antennas, 4 layers, 2 PRBs) in one Yosys run of the flow, with the
+`syn/config.mk` and `syn/nkr.sdc` of the layouts. Every unit is kept as a
+level of hierarchy, and the replicated modules of mac, gram, inv, dl and che
+are merged across their copies and kept as in `make synth`, so Yosys maps one
+module at a time. Whole therefore means one netlist of nkr_top from one run
+on the RTL, in which no unit is optimized across its ports. It is not a flat
+netlist, because nkr_top synthesized flat did not leave Yosys' first passes
+within 4 GB, and the per-unit netlists of `make pnr-size` are no longer
+used. On the RTL of 8cd8eb0 the run took 1 h 19 min with a peak of 4.4 GB,
+54 min of it in ABC, and gave 2,948,292 cells. Their division over the
+units is given below, with each replicated module counted once a copy.
+
+| unit | cells | replicated modules in it |
+| --- | --- | --- |
+| mac | 793,163 | 64 complex MACs of 9,593 cells, 40 CSA trees |
+| che | 578,569 | 16 despread lanes, 16 estimate components, 8 residual terms |
+| inv | 526,379 | 4 elimination steps of 92,438 to 94,250 cells |
+| dl | 336,620 | 16 lanes of 17,931 cells |
+| gram | 197,923 | 6 complex MACs of 10,740 cells and 4 diagonal ones of 5,487 |
+| link | 161,984 | |
+| post | 138,582 | |
+| ing | 107,854 | |
+| wgen | 57,933 | |
+| wst | 33,213 | |
+| seq | 14,778 | |
+| top level | 1,294 | |
+
+`make gate-sim` runs the test `gate_smoke` (a pilot and three data symbols
+over 2 PRBs, 72 output REs) of tb_top on that netlist in Verilator, with the
+cells' Liberty functions written out by Yosys and the RAM macro models of
+`dv/models`, and passes when every output RE equals the model. The units
+named in `GATE_UNITS` (every unit by default) stay gates, and
+`dv/gate/gate_units.pl` puts the others back as RTL under their instance
+names. Verilator cannot hold the netlist flat, so the netlist is verilated
+into a library in which every kept module is a hierarchical block, verilated
+once however many copies it has, and tb_top is built on that library. The
+bound checkers need the RTL hierarchy and are left out.
 
 `make gate-x` starts the same netlist from X in Icarus with the PDK's cell
-models, every flop and RAM bit X, applies both resets and checks every
-control output for 2,000 cycles. It first failed on `ul_out_tlast` and
-`dl_out_tlast`, which came from FIFO RAM data with no reset while TVALID was
-low. Both are now held low with TVALID, and `make gate-x GATE_UNITS="seq ing
-wgen"` then passed, all 12 control outputs known for 2,000 cycles after both
-resets. Icarus cannot read the RTL, so the units that are not gates are
-elaborated by Yosys first, which makes the check weaker for them.
+models, every flop and RAM bit X and no initial values, applies both resets
+and checks the 12 control outputs (every valid, ready and last, pready,
+pslverr and irq) at both clocks for 2,000 cycles after them. Icarus cannot
+read the RTL, so a unit that stays RTL is elaborated by Yosys first, which
+makes the check weaker for it. Icarus needs about 12 KB a gate-level cell to
+elaborate the netlist, so one run holds about 550,000 cells of gates within
+7 GB. An earlier run failed on `ul_out_tlast` and `dl_out_tlast`, which came
+from FIFO RAM data with no reset while TVALID was low, and both are now held
+low with TVALID.
+
+The runs on this netlist are listed below. Peak memory is that of the
+largest process of the run, and the wall times are those of a machine
+loaded one to three times over its cores.
+
+| make target | units as gates | cells as gates | result | peak memory | wall time |
+| --- | --- | --- | --- | --- | --- |
+| `make gate-sim GATE_UNITS="gram dl"` | gram, dl | 535,837 | passed, 72 of 72 REs equal to the model | 6.0 GB (the block of dl's own module) | 17 min |
+| `make gate-sim GATE_UNITS="mac gram dl seq wst wgen"` | mac, gram, dl, seq, wst, wgen | 1,434,924 | not finished, the block of mac's own module (113,683 cells) was stopped at 11.9 GB | 7.3 GB before it (the planning run) | |
+| `make gate-sim GATE_UNITS="che seq wst"` | che, seq, wst | 627,854 | not finished, the block of che's own module (302,329 cells) was killed by the kernel at 10.3 GB when the machine ran out of memory | 4.5 GB before it (the planning run) | |
+| `make gate-x GATE_UNITS="seq ing wst wgen post"` | seq, ing, wst, wgen, post | 353,654 | passed, 12 control outputs known | 4.3 GB | 7.5 min |
+| `make gate-x GATE_UNITS=link` | link | 163,278 | passed, 12 control outputs known | 2.4 GB | 3.5 min |
+| `make gate-x GATE_UNITS=gram` | gram | 199,217 | passed, 12 control outputs known | 2.7 GB | 2.7 min |
+| `make gate-x GATE_UNITS=dl` | dl | 337,914 | passed, 12 control outputs known | 3.8 GB | 2.8 min |
+| `make gate-x GATE_UNITS=inv` | inv | 527,673 | passed, 12 control outputs known | 5.8 GB | 4.6 min |
+
+No run held every unit as gates, and the units that were not gates stayed
+RTL. In Verilator the block of a module needs several GB more than its cells
+suggest (6.0 GB for the 49,724 cells of dl's own module, more than 11.9 GB
+for the 113,683 of mac's), and the planning run, which reads every
+gate-level module once, needed 7.3 GB for 1.4 million cells, so the whole
+netlist (`make gate-sim` with its default `GATE_UNITS`) does not fit in
+7 GB. Of the units, only gram and dl have been gates in a
+passing `gate_smoke` on this netlist. In Icarus mac (793,163 cells) needs
+more than the 7 GB of a run, and che was not run as gates.
