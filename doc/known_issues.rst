@@ -41,15 +41,16 @@ make pnr                                    five layouts finished on this releas
                                             Layout)
 gate-level simulation of the whole netlist  nkr_top is synthesized whole, with each
                                             unit kept as a level of hierarchy, but no
-                                            run holds every unit as gates: Verilator
-                                            stopped at 10.3 GB on che's own module of
-                                            302,329 cells and at 11.9 GB on mac's of
-                                            113,683, inv, link, post and ing were
-                                            not run as gates in ``make gate-sim``,
-                                            and Icarus needs about 12 KB a cell, so
-                                            mac, che, inv, dl and gram do not fit a
-                                            ``make gate-x`` run within 7 GB (README,
-                                            Gate-level checks)
+                                            run holds every unit as gates. In
+                                            ``make gate-sim`` seven units passed as
+                                            gates, Verilator stopped at 10.3 GB on
+                                            che's own module of 302,329 cells and at
+                                            11.9 GB on mac's of 113,683, and inv and
+                                            link were not run as gates. In ``make
+                                            gate-x`` every unit but mac passed as
+                                            gates, and mac's 793,163 cells need more
+                                            than 7 GB in Icarus (README, Gate-level
+                                            checks)
 ==========================================  ==========================================
 
 3. Failing tests and unmet targets

@@ -91,8 +91,9 @@ for synthesis.
 | `make synth-probe` | ASAP7 timing of the array arithmetic (outside CI) |
 | `make pnr` | ASAP7 layout of one unit or replicated module, `PNR_UNIT`, at the build `PNR_BUILD`, through routing and the finish stage (outside CI) |
 | `make pnr-size` | cell count of `PNR_UNIT` at `PNR_BUILD` after the flow's synthesis (outside CI) |
-| `make gate-sim` | one top-level test on the netlist at 16_4_2 in Verilator (outside CI) |
-| `make gate-x` | the netlist at 16_4_2 from X in Icarus, every control output known after both resets (outside CI) |
+| `make gate-netlist` | nkr_top synthesized whole at 16_4_2 with its units kept, and its cells by kept module (outside CI) |
+| `make gate-sim` | one top-level test on that netlist in Verilator, the units of `GATE_UNITS` as gates (outside CI) |
+| `make gate-x` | that netlist from X in Icarus, every control output known after both resets (outside CI) |
 
 CI runs `.ci/run`, which installs its Debian packages and runs `make ci`,
 which makes `lint`, `test`, `elab`, `mutants`, `coverage` and `formal-ci` in
@@ -359,8 +360,8 @@ models, every flop and RAM bit X and no initial values, applies both resets
 and checks the 12 control outputs (every valid, ready and last, pready,
 pslverr and irq) at both clocks for 2,000 cycles after them. Icarus cannot
 read the RTL, so a unit that stays RTL is elaborated by Yosys first, which
-makes the check weaker for it. Icarus needs about 12 KB a gate-level cell to
-elaborate the netlist, so one run holds about 550,000 cells of gates within
+makes the check weaker for it. Icarus needs about 11 KB a gate-level cell to
+elaborate the netlist, so one run holds about 600,000 cells of gates within
 7 GB. An earlier run failed on `ul_out_tlast` and `dl_out_tlast`, which came
 from FIFO RAM data with no reset while TVALID was low, and both are now held
 low with TVALID.
@@ -372,6 +373,8 @@ loaded one to three times over its cores.
 | make target | units as gates | cells as gates | result | peak memory | wall time |
 | --- | --- | --- | --- | --- | --- |
 | `make gate-sim GATE_UNITS="gram dl"` | gram, dl | 535,837 | passed, 72 of 72 REs equal to the model | 6.0 GB (the block of dl's own module) | 17 min |
+| `make gate-sim GATE_UNITS="ing post"` | ing, post | 247,730 | passed, 72 of 72 REs equal to the model | 3.2 GB (the block of post) | 11 min |
+| `make gate-sim GATE_UNITS="seq wst wgen"` | seq, wst, wgen | 107,218 | passed, 72 of 72 REs equal to the model | 1.4 GB | 5.4 min |
 | `make gate-sim GATE_UNITS="mac gram dl seq wst wgen"` | mac, gram, dl, seq, wst, wgen | 1,434,924 | not finished, the block of mac's own module (113,683 cells) was stopped at 11.9 GB | 7.3 GB before it (the planning run) | |
 | `make gate-sim GATE_UNITS="che seq wst"` | che, seq, wst | 627,854 | not finished, the block of che's own module (302,329 cells) was killed by the kernel at 10.3 GB when the machine ran out of memory | 4.5 GB before it (the planning run) | |
 | `make gate-x GATE_UNITS="seq ing wst wgen post"` | seq, ing, wst, wgen, post | 353,654 | passed, 12 control outputs known | 4.3 GB | 7.5 min |
@@ -379,6 +382,7 @@ loaded one to three times over its cores.
 | `make gate-x GATE_UNITS=gram` | gram | 199,217 | passed, 12 control outputs known | 2.7 GB | 2.7 min |
 | `make gate-x GATE_UNITS=dl` | dl | 337,914 | passed, 12 control outputs known | 3.8 GB | 2.8 min |
 | `make gate-x GATE_UNITS=inv` | inv | 527,673 | passed, 12 control outputs known | 5.8 GB | 4.6 min |
+| `make gate-x GATE_UNITS=che` | che | 579,863 | passed, 12 control outputs known | 6.3 GB | 8.2 min |
 
 No run held every unit as gates, and the units that were not gates stayed
 RTL. In Verilator the block of a module needs several GB more than its cells
@@ -386,6 +390,7 @@ suggest (6.0 GB for the 49,724 cells of dl's own module, more than 11.9 GB
 for the 113,683 of mac's), and the planning run, which reads every
 gate-level module once, needed 7.3 GB for 1.4 million cells, so the whole
 netlist (`make gate-sim` with its default `GATE_UNITS`) does not fit in
-7 GB. Of the units, only gram and dl have been gates in a
-passing `gate_smoke` on this netlist. In Icarus mac (793,163 cells) needs
-more than the 7 GB of a run, and che was not run as gates.
+7 GB. Of the units, gram, dl, ing, post, seq, wst and wgen have been gates
+in a passing `gate_smoke` on this netlist, and che, mac, inv and link have
+not. Every unit but mac has been gates in a passing `gate-x` run. At about
+11 KB a cell in Icarus, the 793,163 cells of mac need more than 7 GB.
