@@ -35,13 +35,18 @@ make pnr                                    eleven layouts finished on this
                                             No unit other than seq is laid out
                                             whole, and the stages that are not are
                                             listed in the README (README, Layout)
-gate-level simulation of the whole netlist  ``make gate-sim`` passes with two or
-                                            three units as gates at a time (seq,
-                                            wst, wgen), because nkr_top synthesized
-                                            whole did not leave Yosys within 4 GB
-                                            and a Verilator build of more gate-level
-                                            units went past 4.5 GB; che and mac
-                                            stay RTL in every run
+gate-level simulation of the whole netlist  nkr_top is synthesized whole, with each
+                                            unit kept as a level of hierarchy, but no
+                                            run holds every unit as gates. In
+                                            ``make gate-sim`` seven units passed as
+                                            gates, Verilator stopped at 10.3 GB on
+                                            che's own module of 302,329 cells and at
+                                            11.9 GB on mac's of 113,683, and inv and
+                                            link were not run as gates. In ``make
+                                            gate-x`` every unit but mac passed as
+                                            gates, and mac's 793,163 cells need more
+                                            than 7 GB in Icarus (README, Gate-level
+                                            checks)
 ==========================================  ==========================================
 
 3. Failing tests and unmet targets
