@@ -374,3 +374,79 @@ the fix and the test or run that covers each.
        measured at 9 cycles on one chip and on trees of two and four.
      - make test-dl_bind_gap (a16_l4_c1, a64_l16_c1, a16_l4_c2,
        a16_l4_c4).
+   * - C-11
+     - The read data and metadata outputs of wst (``wst_rd_data``,
+       ``wst_ld0_meta``, ``wst_ld1_meta``) and ``wgen_mac_mu_data`` leave
+       through the RAM wrapper's muxes but were timed as registered ports.
+     - medium
+     - Added to the list of ports driven through logic in ``syn/nkr.sdc``,
+       which ``make synth-ports`` now compares with the elaborated RTL.
+     - make synth-ports (107 ports, no difference).
+   * - C-12
+     - Full-size timing of the large units did not fit the machine: gram
+       took 7.4 GB timed flat and mac ran out of memory, and the 16
+       elimination steps of inv were never merged because their submodule
+       names carry the instance path.
+     - high
+     - Each instance is compared with its submodules flattened, so the
+       steps merge into one module. A unit with kept modules is timed
+       whole from timing models of those modules, made a second time at
+       the input slews found in the unit. On gram the models gave the flat
+       run's worst setup and hold.
+     - make synth-gram (models against the flat run of the same netlist),
+       make synth-mac, make synth-inv (16 instances, one module).
+   * - C-13
+     - In an inv elimination step the pivot row read and the 24x24
+       multiply shared one cycle (-268 ps), and che's accumulator RAM
+       select reached 1,664 loads through a chain of buffers (-28 ps).
+     - high
+     - The pivot row entry is registered one cycle ahead of its multiply,
+       with the same cycles and values. che's accumulator is kept as a
+       module of its own, and che meets setup by +124 ps.
+     - make test-inv (15 of 15, bit-exact, latency and interval
+       unchanged); make synth-che.
+   * - C-14
+     - Three units still miss setup at full size: inv by -304 ps from the
+       elastic FIFO read of its row stage to the row maxima, mac by -201 ps
+       on the path from ``dl_mac_set`` to ``mac_dl_ready`` through mac, and
+       wgen by -35 ps on its feed-through of the store's read data.
+     - high
+     - Not fixed in this release. The inv path needs the FIFO read and the
+       compare tree in separate cycles. The mac and wgen paths cross the
+       unit between two ports that each carry the half-period budget, and
+       need a budget of their own or a register at one end.
+     - make synth-inv, make synth-mac, make synth-wgen (known issues,
+       section 3).
+   * - C-15
+     - ``syn/nkr.sdc`` gives unit-port delays against the ideal clock, so a
+       unit laid out alone fails hold at every register that takes a unit
+       input through little logic by the insertion delay of its clock tree
+       (119 to 140 ps at WC). This stopped the layouts of wst, ing_align,
+       link_tx and link_rx in the clock tree stage.
+     - high
+     - Not fixed in this release. Unit-port delays given against a virtual
+       clock with the latency of the tree would remove it.
+     - make pnr PNR_UNIT=wst PNR_BUILD=16_4_2, and PNR_UNIT=ing_align,
+       link_tx and link_rx at 64_16_273 (known issues, section 3).
+   * - C-16
+     - Stages dominated by pins (wgen_ld with 7,020 port bits, gram_read
+       with 2,989) do not fit the die that the 40 % utilization gives, and
+       the clock tree dummy load of wgen_in cannot be placed beside its 11
+       RAM macros.
+     - medium
+     - Not fixed in this release.
+     - make pnr PNR_UNIT=wgen_ld, gram_read and wgen_in at 64_16_273.
+   * - C-17
+     - nkr_top synthesized flat did not pass Yosys' first passes within
+       4 GB, so no netlist of the whole top level existed for the
+       gate-level checks.
+     - medium
+     - nkr_top is synthesized in one flow run with each unit and each
+       replicated module kept as a level of hierarchy (2,948,292 cells at
+       16_4_2). The gate-level testbench is built on a library with one
+       block a kept module. che, mac, inv and link have not been gates in
+       a passing gate_smoke run, and mac not in gate-x (known issues,
+       section 2).
+     - make gate-netlist; make gate-sim with gram and dl, ing and post,
+       and seq, wst and wgen as gates (72 of 72 REs equal to the model);
+       make gate-x with every unit but mac as gates.
