@@ -523,7 +523,7 @@ on the RTL, in which no unit is optimized across its ports. It is not a flat
 netlist, because nkr_top synthesized flat did not leave Yosys' first passes
 within 4 GB, and the per-unit netlists of `make pnr-size` are no longer
 used. On the RTL of 8cd8eb0 the run took 1 h 19 min with a peak of 4.4 GB,
-54 min of it in ABC, and gave 2,948,292 cells. Their division over the
+54 min of it in ABC, and gave 2,948,292 cells. The RTL of wst (the hold of a slot in progress) and of inv (the registered pivot entry) changed after that run, and the netlist was not made again. Their division over the
 units is given below, with each replicated module counted once a copy.
 
 | unit | cells | replicated modules in it |
