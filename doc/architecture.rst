@@ -977,9 +977,9 @@ within its budget.
 ==================================  =========  ===========
 segment                             budget ps  measured ps
 ==================================  =========  ===========
-requester clock to request          450        310
-request to grant in wst             500        282
-grant to requester register         1,085      816
+requester clock to request          450        315
+request to grant in wst             500        299
+grant to requester register         1,085      532
 ==================================  =========  ===========
 
 The measured figures are the worst of the unit netlists at the slow corner.

@@ -201,7 +201,7 @@ of a unit with kept modules count every copy.
 | seq | 25,241 | 3,436 | +290 | -6 at the `irq` output (register to register +31) | 1 min | 0.5 GB | 8cd8eb0 |
 | ing | 109,946 | 17,215 | +498 | -2 at a register file's write data | 39 min | 0.8 GB | 21df859 |
 | che | 1,206,995 | 185,666 | +124 | -22 at the pilot table's write data (register to register -2) | 34 min | 2.3 GB | 8cd8eb0 |
-| wst | 142,571 | 264,679 | +140 | +8 | 20 min | 1.2 GB | 8cd8eb0 |
+| wst | 143,410 | 264,812 | +110 | +8 | 19 min | 1.2 GB | 3a4edd1 |
 | gram | 1,495,413 | 191,795 | +200 | +2 | 8 min | 3.5 GB | 8cd8eb0 |
 | inv | 1,994,804 | 248,867 | -304 at 2,829 end points | -2 | 35 min | 2.2 GB | 83d0623 |
 | wgen | 135,438 | 39,135 | -35 at 3,456 end points | -2 | 12 min | 1.0 GB | 8cd8eb0 |
@@ -220,6 +220,9 @@ models (4 min and 1.1 GB, 35 min and 5.0 GB). ing and link were not run
 again, because nothing in their RTL has changed since their runs except an
 elaboration check of NKR_LINK_FLUSH_CYC, and none of their ports changed
 class.
+wst was run again on the RTL of 3a4edd1, after a slot was made to stay held
+while its bundle is in progress, and gave +110 ps where the RTL of 8cd8eb0
+gave +140 ps.
 
 The setup misses are the following.
 
@@ -267,21 +270,21 @@ has loop ports. They are given below against their budgets from
 | launch | `ld0_rd_req` | wgen | 450 | 159 | +291 |
 | launch | `ld1_rd_req` | wgen | 450 | 157 | +293 |
 | launch | `gram_rd_req` | gram | 450 | 250 | +200 |
-| grant | `wgen_rd_req` | wst | 500 | 305 | +195 |
-| grant | `wgen_wr_req` | wst | 500 | 301 | +199 |
-| grant | `gram_rd_req` | wst | 500 | 306 | +194 |
-| grant | `ld0_rd_req` | wst | 500 | 263 | +237 |
-| grant | `ld1_rd_req` | wst | 500 | 299 | +201 |
+| grant | `wgen_rd_req` | wst | 500 | 298 | +202 |
+| grant | `wgen_wr_req` | wst | 500 | 295 | +205 |
+| grant | `gram_rd_req` | wst | 500 | 299 | +201 |
+| grant | `ld0_rd_req` | wst | 500 | 177 | +323 |
+| grant | `ld1_rd_req` | wst | 500 | 293 | +207 |
 | capture | `wst_wgen_rd_gnt` | wgen | 1,085 | 236 | +849 |
 | capture | `wst_wgen_wr_gnt` | wgen | 1,085 | 532 | +553 |
 | capture | `wst_ld0_rd_gnt` | wgen | 1,085 | 233 | +852 |
 | capture | `wst_ld1_rd_gnt` | wgen | 1,085 | 233 | +852 |
 | capture | `wst_gram_rd_gnt` | gram | 1,085 | 216 | +869 |
 
-The worst segments, 315 ps to launch, 306 ps to grant and 532 ps to capture,
-add up to 1,153 ps of the 2,035 ps cycle. The launch and grant segments are
-longer than the figures that the architecture document gives as measured
-(310 and 282 ps).
+The worst segments, 315 ps to launch, 299 ps to grant and 532 ps to capture,
+add up to 1,146 ps of the 2,035 ps cycle. The grant figures are those of wst
+on the RTL of 3a4edd1, and the launch and capture figures those of wgen and
+gram on 8cd8eb0.
 
 ## Layout
 
