@@ -99,12 +99,15 @@ CI runs `.ci/run`, which installs its Debian packages and runs `make ci`,
 which makes `lint`, `test`, `elab`, `mutants`, `coverage` and `formal-ci` in
 one make. The CI runs of the coverage builds (a16_l4_c1, a16_l4_c2 and
 a16_l8_c4) run once, on instrumented builds, for both test and coverage.
-A run of `.ci/run` on a clean clone of commit 0f1abd5 with an empty HOME,
-on this otherwise idle 8-core machine, passed in 939 s and 124 CPU minutes
-(116 user and 8 system). In it `make test` gave 130 passed and 0 failed
-with no listed failure, `make coverage` met every floor, `make mutants`
-killed 28 of 30 (M11 and M28 waived), and lint, elab and formal-ci passed.
-At that CPU time a two-core CI machine needs about an hour. The CPU time
+A run of `.ci/run` on a clean clone of commit be734fa (this release less
+commits to documents) with an empty HOME, on this 8-core machine with no
+other job, passed in 1,197 s and 154 CPU minutes (144 user and 10 system).
+In it `make test` gave 136 passed and 0 failed with 4 listed failures
+(tree_stall_pilot on two seeds and the wst unit step on two), `make
+coverage` met every floor, `make mutants` killed 28 of 30 (M11 and M28
+waived), and lint, elab and formal-ci passed. At that CPU time a two-core
+CI machine needs about 80 minutes. The run of commit 0f1abd5 on the idle
+machine took 939 s and 124 CPU minutes. The CPU time
 grows with the machine's load: the same run at commit e72cf8c, with other
 jobs loading the machine for its first half, took 190 CPU minutes and
 2,993 s (verification document, section 7.4).
