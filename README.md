@@ -101,7 +101,7 @@ one make. The CI runs of the coverage builds (a16_l4_c1, a16_l4_c2 and
 a16_l8_c4) run once, on instrumented builds, for both test and coverage.
 A run of `.ci/run` on a clean clone of commit be734fa (this release less
 commits to documents) with an empty HOME, on this 8-core machine with no
-other job, passed in 1,197 s and 154 CPU minutes (144 user and 10 system).
+other job after its first two minutes, passed in 1,197 s and 154 CPU minutes (144 user and 10 system).
 In it `make test` gave 136 passed and 0 failed with 4 listed failures
 (tree_stall_pilot on two seeds and the wst unit step on two), `make
 coverage` met every floor, `make mutants` killed 28 of 30 (M11 and M28
