@@ -50,6 +50,9 @@ module che_bench #(
   // A table access waits at most for one pilot lookup
   localparam int ACCESS_WAIT_MAX = 3;
 
+  // Bundles that che holds from their first RE to their che_done
+  localparam int CONTEXTS = 4;
+
   // ==========================================================================
   // Design under test
   // ==========================================================================
@@ -230,6 +233,28 @@ module che_bench #(
   endfunction
 
   // ==========================================================================
+  // Scenario controls
+  // ==========================================================================
+  // Sparse burst: the first sparse_bundles bundles send only their first
+  // subcarrier, one RE every RE_CYCLES, so each is cut by the next one while
+  // its context waits for its che_done.
+  int        sparse_bundles;
+  int        burst_ctx_used;
+  bit        burst_on;
+  int        bundles_dropped;
+
+  // Table writes placed in the pilot symbol: the write is requested in slot
+  // at_slot of RE at_re and names the entry of RE target_re
+  typedef struct {
+    int at_re;
+    int at_slot;
+    int target_re;
+  } timed_write_t;
+
+  timed_write_t timed_writes[$];
+  int           table_writes_timed;
+
+  // ==========================================================================
   // Pilot table model and register port driver
   // ==========================================================================
   logic [31:0] table_model[4096];
@@ -291,6 +316,14 @@ module che_bench #(
     op.wdata = wdata;
     seq_queue.push_back(op);
     seq_pending++;
+  endtask
+
+  task automatic timed_write(int at_re, int at_slot, int target_re);
+    timed_write_t write;
+    write.at_re     = at_re;
+    write.at_slot   = at_slot;
+    write.target_re = target_re;
+    timed_writes.push_back(write);
   endtask
 
   task automatic seq_wait();
@@ -418,6 +451,10 @@ module che_bench #(
     logic [NKR_FLAG_W-1:0]      flags;
     bit                         sym_start;
     int                         mark;
+    bit                         table_we;
+    int                         table_addr;
+    logic [31:0]                table_data;
+    int                         burst;
   } beat_t;
 
   beat_t beat_queue[$];
@@ -444,6 +481,22 @@ module che_bench #(
         ing_pil_flags        = beat.flags;
         ing_sym_start        = beat.sym_start;
         if (beat.mark >= 0) beat_time[beat.mark] = cycle;
+
+        // Table write at a set cycle of the pilot symbol
+        if (beat.table_we) begin
+          if (seq_pil_req || seq_queue.size() != 0) begin
+            error("table write of the pilot symbol meets another access");
+          end
+          seq_pil_req   = 1'b1;
+          seq_req_cycle = cycle;
+          seq_pil_we    = 1'b1;
+          seq_pil_addr  = 12'(beat.table_addr);
+          seq_pil_wdata = beat.table_data;
+          seq_pending++;
+          table_writes_timed++;
+        end
+        if (beat.burst == 1) burst_on = 1;
+        if (beat.burst == 2) burst_on = 0;
       end
     end
   end
@@ -451,6 +504,8 @@ module che_bench #(
   task automatic idle(int cycles);
     beat_t beat;
     beat.valid     = 0;
+    beat.table_we  = 0;
+    beat.burst     = 0;
     beat.sym_start = 0;
     beat.mark      = -1;
     repeat (cycles) beat_queue.push_back(beat);
@@ -462,6 +517,8 @@ module che_bench #(
     if (model_open != null) model_close(1);
     model_any_opened = 0;
     beat.valid     = 0;
+    beat.table_we  = 0;
+    beat.burst     = 0;
     beat.sym_start = 1;
     beat.mark      = -1;
     beat_queue.push_back(beat);
@@ -484,6 +541,8 @@ module che_bench #(
     logic [31:0] y[];
     bit          framing;
     bit          range;
+    logic [31:0] pilot;
+    bit          pilot_set;
   } re_t;
 
   che_bundle done_expect[$];
@@ -556,10 +615,10 @@ module che_bench #(
       int block = offset / cfg_l;
       int pos = offset % cfg_l;
       int group = block % groups;
-      logic [31:0] p = table_model[model_res[r].sc];
+      logic [31:0] p = model_res[r].pilot;
       longint p_i = longint'(signed'(p[15:0]));
       longint p_q = longint'(signed'(p[31:16]));
-      if (!table_written[model_res[r].sc]) b.unset = 1;
+      if (!model_res[r].pilot_set) b.unset = 1;
       if (model_res[r].framing) b.bad = 1;
       for (int a = 0; a < NKR_ANTENNAS; a++) begin
         longint y_i = longint'(signed'(model_res[r].y[a][15:0]));
@@ -615,10 +674,16 @@ module che_bench #(
     model_res.delete();
   endfunction
 
-  // Generate one pilot symbol. skip_mod skips every subcarrier whose index
-  // into the range is a multiple of it (0 for none), stop_after truncates
-  // the symbol after that many REs (0 for none), framing_at marks that RE
-  // malformed (-1 for none).
+  // The burst ends at the entry after its last RE's beats, because a
+  // che_done up to the clock edge that takes that RE frees a context for it.
+  task automatic end_burst(int index);
+    if (index == beat_queue.size()) idle(1);
+    beat_queue[index].burst = 2;
+  endtask
+
+  // Generate one pilot symbol. skip_at skips the subcarrier at that index
+  // into the range (-1 for none), stop_after truncates the symbol after that
+  // many REs (0 for none), framing_at marks that RE malformed (-1 for none).
   task automatic pilot_symbol(int sfn, int slot, int symbol, int skip_at, int stop_after,
                               int framing_at, bit range_edges);
     logic [43:0] snap = make_snap();
@@ -627,11 +692,20 @@ module che_bench #(
     int last_sc = 12 * (cfg_first + cfg_count) - 1;
     int sent = 0;
     bit first_beat = 1;
+    bit in_burst = 0;
+    int burst_end = 0;
     int list[$];
+    logic [31:0] pending[int];
 
     if (range_edges && first_sc > 0) list.push_back(first_sc - 1);
     for (int sc = first_sc; sc <= last_sc; sc++) begin
+      int bundle;
+      int bundle_first_sc;
+      int bundle_last_sc;
+      bit in_range;
       if (skip_at >= 0 && sc - first_sc == skip_at) continue;
+      bundle_of(sc, bundle, bundle_first_sc, bundle_last_sc, in_range);
+      if (bundle < sparse_bundles && sc != bundle_first_sc) continue;
       list.push_back(sc);
     end
     if (range_edges && last_sc < 4095) list.push_back(last_sc + 1);
@@ -639,6 +713,7 @@ module che_bench #(
     // Model symbol start
     if (model_open != null) model_close(1);
     model_any_opened = 0;
+    burst_ctx_used   = 0;
 
     foreach (list[n]) begin
       re_t re;
@@ -650,27 +725,42 @@ module che_bench #(
       if (stop_after != 0 && sent == stop_after) break;
       re.sc = list[n];
       bundle_of(re.sc, bundle, bundle_first_sc, bundle_last_sc, in_range);
-      re.range   = !in_range;
-      re.framing = (n == framing_at);
-      re.y       = new[NKR_ANTENNAS];
+      re.range     = !in_range;
+      re.framing   = (n == framing_at);
+      re.y         = new[NKR_ANTENNAS];
+      re.pilot     = pending.exists(re.sc) ? pending[re.sc] : table_model[re.sc];
+      re.pilot_set = pending.exists(re.sc) || table_written[re.sc];
       foreach (re.y[a]) re.y[a] = random_sample(a);
 
-      // Model bundle tracking
+      // End of the sparse burst, then a gap that lets every context retire
+      if (in_burst && bundle >= sparse_bundles) begin
+        end_burst(burst_end);
+        idle(100);
+        in_burst = 0;
+      end
+
+      // Model bundle tracking. Within the burst no che_done can come, so
+      // every bundle past the fourth context finds none free.
       if (re.range) begin
         if (model_open != null) model_close(1);
       end else begin
         if (model_open != null && model_open.bundle != bundle) model_close(1);
         if (model_open == null && re.sc == bundle_first_sc &&
             (!model_any_opened || bundle > model_last_opened)) begin
-          model_open        = new;
-          model_open.gen    = gen;
-          model_open.bundle = bundle;
-          model_open.snap   = snap;
-          model_open.bad    = 0;
-          model_open.unset  = 0;
-          model_last_opened = bundle;
-          model_any_opened  = 1;
-          alloc_expect.push_back(model_open);
+          if (bundle < sparse_bundles && burst_ctx_used == CONTEXTS) begin
+            bundles_dropped++;
+          end else begin
+            if (bundle < sparse_bundles) burst_ctx_used++;
+            model_open        = new;
+            model_open.gen    = gen;
+            model_open.bundle = bundle;
+            model_open.snap   = snap;
+            model_open.bad    = 0;
+            model_open.unset  = 0;
+            model_last_opened = bundle;
+            model_any_opened  = 1;
+            alloc_expect.push_back(model_open);
+          end
         end
         if (model_open != null) model_res.push_back(re);
       end
@@ -697,15 +787,39 @@ module che_bench #(
         beat.flags[NKR_FL_FRAMING] = re.framing;
         beat.sym_start = first_beat;
         beat.mark      = (b == NKR_BEATS - 1) ? mark : -1;
+        beat.table_we  = 0;
+        beat.burst     = (b == 0 && in_range && bundle < sparse_bundles && !in_burst) ? 1 : 0;
         for (int lane = 0; lane < NKR_LANES; lane++) begin
           beat.data[32*lane+:32] = re.y[16*b+lane];
         end
         beat_queue.push_back(beat);
         first_beat = 0;
       end
+      if (in_range && bundle < sparse_bundles) begin
+        in_burst  = 1;
+        burst_end = beat_queue.size();
+      end
       if (NKR_BEATS < RE_CYCLES) idle(RE_CYCLES - NKR_BEATS);
+
+      // Table writes requested in this RE's cycles. The lookup at the RE's
+      // first beat wins a collision, so a write takes effect from the next
+      // RE on, and the value is the negated pilot so that every estimate of
+      // the target's group changes.
+      foreach (timed_writes[w]) begin
+        if (timed_writes[w].at_re == n && timed_writes[w].target_re < list.size()) begin
+          automatic int target = list[timed_writes[w].target_re];
+          automatic int index = beat_queue.size() - RE_CYCLES + timed_writes[w].at_slot;
+          automatic logic [31:0] value = table_model[target];
+          value = {-value[31:16], -value[15:0]};
+          beat_queue[index].table_we   = 1;
+          beat_queue[index].table_addr = target;
+          beat_queue[index].table_data = value;
+          pending[target] = value;
+        end
+      end
       sent++;
     end
+    if (in_burst) end_burst(burst_end);
   endtask
 
   // ==========================================================================
@@ -713,6 +827,7 @@ module che_bench #(
   // ==========================================================================
   always @(posedge clk) begin
     if (rst_n && che_done_valid) begin
+      if (burst_on) error("che_done within the sparse burst, so a context was free");
       if (done_expect.size() == 0) begin
         error($sformatf("unexpected che_done gen %h bundle %0d", che_done_gen, che_done_bundle));
       end else begin
@@ -800,6 +915,7 @@ module che_bench #(
   int est_sat_errs;
   int framing_errs;
   int unset_errs;
+  int no_slot_errs;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -807,6 +923,7 @@ module che_bench #(
       if (che_err[NKR_ERR_EST_SAT]) est_sat_errs++;
       if (che_err[NKR_ERR_FRAMING]) framing_errs++;
       if (che_err[NKR_ERR_PILOT_UNSET]) unset_errs++;
+      if (che_err[NKR_ERR_NO_SLOT]) no_slot_errs++;
     end
   end
 
@@ -865,6 +982,11 @@ module che_bench #(
     cycle = 0;
     cfg_id = 0;
     alloc_fail_every = 0;
+    sparse_bundles = 0;
+    burst_on = 0;
+    bundles_dropped = 0;
+    table_writes_timed = 0;
+    no_slot_errs = 0;
     amplitude = 2000;
     antenna_profile = new[NKR_ANTENNAS];
     normal_profile();
@@ -996,6 +1118,56 @@ module che_bench #(
       pilot_symbol(2, 3, 2, -1, 70, -1, 0);
       pilot_symbol(2, 3, 3, -1, 0, -1, 0);
       run_case("L4 K13 P4 truncated");
+
+      // Saturated and all-zero antennas, estimates that clamp
+      antenna_profile[3]  = 2;
+      antenna_profile[10] = 2;
+      antenna_profile[12] = 1;
+      amplitude = 30000;
+      set_cfg(8, 4, 2, 6, 20, 6);
+      pilot_symbol(2, 4, 2, -1, 0, -1, 0);
+      run_case("saturated antennas");
+      normal_profile();
+      amplitude = 2000;
+
+      // Every second allocation refused
+      set_cfg(12, 4, 1, 4, 30, 6);
+      alloc_fail_every = 2;
+      pilot_symbol(2, 5, 2, -1, 0, -1, 0);
+      run_case("no slot");
+      alloc_fail_every = 0;
+
+      // Six bundles of one RE each, two more than the contexts, then two
+      // whole bundles after a gap
+      set_cfg(4, 2, 1, 3, 50, 8);
+      sparse_bundles = 6;
+      pilot_symbol(2, 6, 2, -1, 0, -1, 0);
+      run_case("no free context");
+      sparse_bundles = 0;
+      if (bundles_dropped != 6 - CONTEXTS) begin
+        error($sformatf("model dropped %0d bundles, expected %0d", bundles_dropped,
+                        6 - CONTEXTS));
+      end
+
+      // Table writes within the pilot symbol: one meets the lookup of its own
+      // entry, one meets the lookup before its entry's, one is served in the
+      // cycle before its entry's lookup and one names an entry already read
+      set_cfg(16, 4, 2, 4, 30, 4);
+      timed_write(5, 0, 5);
+      timed_write(9, 0, 10);
+      timed_write(14, RE_CYCLES - 1, 15);
+      timed_write(19, 1, 2);
+      pilot_symbol(2, 7, 2, -1, 0, -1, 0);
+      run_case("table writes in the pilot symbol");
+      foreach (timed_writes[w]) begin
+        seq_access(1'b0, 12 * cfg_first + timed_writes[w].target_re, '0);
+      end
+      seq_wait();
+      if (table_writes_timed != timed_writes.size()) begin
+        error($sformatf("%0d of %0d timed table writes issued", table_writes_timed,
+                        timed_writes.size()));
+      end
+      timed_writes.delete();
     end
 
     $display("%s: %0d bundles, %0d valid, %0d table reads, latency first row %0d, last row %0d",
@@ -1014,10 +1186,21 @@ module che_bench #(
       error($sformatf("EST_SAT counted %0d and raised %0d times for %0d bundles", est_sat_count,
                       est_sat_errs, bundles_est_sat));
     end
-    if (framing_errs != 0) error($sformatf("%0d bundles dropped", framing_errs));
-    if (NKR_ANTENNAS == 64 && (bundles_est_sat == 0 || bundles_no_slot == 0 || bundles_bad == 0))
-      begin
+    $display("%s: %0d without a free context, %0d table writes within a pilot symbol", NAME,
+             bundles_dropped, table_writes_timed);
+    if (framing_errs != bundles_dropped) begin
+      error($sformatf("FRAMING raised %0d times for %0d bundles without a free context",
+                      framing_errs, bundles_dropped));
+    end
+    if (no_slot_errs != alloc_fails || bundles_no_slot != alloc_fails) begin
+      error($sformatf("NO_SLOT raised %0d times and flagged on %0d bundles for %0d refusals",
+                      no_slot_errs, bundles_no_slot, alloc_fails));
+    end
+    if (bundles_est_sat == 0 || bundles_no_slot == 0 || bundles_bad == 0) begin
       error("a bundle outcome was not covered");
+    end
+    if (NKR_ANTENNAS == 16 && (bundles_dropped == 0 || table_writes_timed == 0)) begin
+      error("no bundle without a free context or no table write within a pilot symbol");
     end
     if (latency_first_max > 40) error($sformatf("first row latency %0d", latency_first_max));
     if (latency_last_max > 64) error($sformatf("last row latency %0d", latency_last_max));
