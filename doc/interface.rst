@@ -160,6 +160,14 @@ the input FIFO, which drops whole REs and raises FIFO_OVF. A burst longer than
 13,104 cycles is not detected but may delay weight generation past the
 deadline.
 
+The channel estimator holds a bundle in one of four contexts from its first
+pilot RE to the end of its estimation, and in one of two accumulators until
+its sums are read, which legal input never exhausts. A bundle whose first RE
+finds no free context or accumulator, which only pilot REs above the legal
+rate or with missing subcarriers can cause, is not estimated. It sets FRAMING
+in ERR without a count, takes no weight-store slot, and its data REs are
+output as zeros with INVALID.
+
 4.4 Uplink output
 -----------------
 
@@ -821,11 +829,13 @@ counter clear with an event in that     the counter reads one afterwards
 cycle
 counter read during an increment        returns the value before or after
                                         the increment (order free)
-pilot table write during pilot traffic  the datapath lookup wins, the APB
-                                        write completes later; a pilot RE
-                                        uses the old or the new value,
-                                        order free, so software writes the
-                                        table outside pilot symbols
+pilot table write during pilot traffic  a pilot RE reads its entry once
+                                        and uses the old or the new value
+                                        whole, with its written state, and
+                                        every RE accepted after the write's
+                                        PREADY uses the new value, so
+                                        software writes the table outside
+                                        pilot symbols
 schedule table write                    takes effect for symbols that start
                                         after the write completes
 PWR_SYM read while a symbol ends        the latched set is the old or the
