@@ -450,3 +450,39 @@ the fix and the test or run that covers each.
      - make gate-netlist; make gate-sim with gram and dl, ing and post,
        and seq, wst and wgen as gates (72 of 72 REs equal to the model);
        make gate-x with every unit but mac as gates.
+   * - C-18
+     - che's drop of a bundle whose first RE finds all four contexts held
+       was never reached, and the datasheet did not give its outcome.
+     - low
+     - Section 4.3 of the interface datasheet gives it: FRAMING in ERR
+       without a count, no weight-store slot, and the bundle's data REs
+       zeros with INVALID. The drop for lack of an accumulator is still
+       not reached (known issues, section 4).
+     - make test-che, 16-antenna bench, case "no free context" (six
+       bundles of one RE at the legal rate, four cut INVALID, two dropped
+       with one FRAMING pulse each and no allocation or che_done, then two
+       valid bundles).
+   * - C-19
+     - The 16-antenna bench of the che unit test had no saturated
+       antennas and no refused allocation.
+     - low
+     - Cases added, and the bench now counts NO_SLOT in ERR against the
+       refusals in both benches.
+     - make test-che, 16-antenna bench, cases "saturated antennas" (three
+       bundles with EST_SAT in the flags, ERR and counter) and "no slot"
+       (three refusals with NO_SLOT and INVALID).
+   * - C-20
+     - No test wrote a pilot table entry while che read the table within a
+       pilot symbol, and the datasheet's rule (old or new value, order
+       free) did not say which REs must see the new value.
+     - low
+     - The RTL reads an entry once a pilot RE, at its first beat, with its
+       written bit in the same cycle, so an RE uses one whole value.
+       Section 8 of the interface datasheet now states that rule and that
+       every RE accepted after the write's PREADY uses the new value. No
+       RTL change.
+     - make test-che, 16-antenna bench, case "table writes in the pilot
+       symbol" (a write that meets its own entry's lookup, one that meets
+       the lookup before its entry's, one served in the cycle before its
+       entry's lookup, one to an entry already read, each estimate and
+       read-back against the testbench's model).

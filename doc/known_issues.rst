@@ -226,9 +226,12 @@ are not fixed in this release.
 * The four-chip tree runs of ``tree_drop`` and ``tree_child_reset`` took
   close to or above the 900 s run limit on a machine loaded about 3.5 times
   over its cores; unloaded they take 90 to 315 s of CPU time.
-* che's 16-antenna tests do not cover saturation, NO_SLOT or table access
-  during traffic, and its path that drops a bundle for lack of a free context
-  is never exercised.
+* No test reaches che's drop of a bundle whose first RE finds both
+  accumulators in use (interface datasheet, section 4.3), which pilot REs
+  above the legal rate or with missing subcarriers can cause. The che unit
+  test reaches the drop for lack of a free context, whose outcome is the
+  same, but the release of an accumulator has no port event from which the
+  testbench could predict the case.
 * mac drops ``mac_dat_ready`` whenever its 16-RE look-ahead buffer is full.
   This stalls the input only if the store does not grant weight loads in
   time, or for runs shorter than one load (framing-error fragments, backlogs

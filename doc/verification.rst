@@ -1047,6 +1047,16 @@ these four stay inlined. Out of line, the a16_l4_c1 top-level build compiled its
 testbench files in 21 s instead of 60 s, but its dl_overlap run took about
 10 % longer, so top-level builds stay inlined.
 
+The che unit test runs a 64-antenna and a 16-antenna bench side by side in
+one build, so it has no ``vflags.txt``. The 16-antenna bench also runs
+saturated antennas, refused allocations, six bundles sent as their first RE
+alone at the legal rate, of which the two past the four contexts are
+dropped, and four pilot table writes placed within a pilot symbol, each
+against the testbench's own model.
+The 64-antenna bench runs longer, so these cases cost at most about 1 s of
+CPU time a seed, 14 s against 13 to 14 s without them with each seed run
+alone (``dv/bin/ci_costs``).
+
 A top-level build dispatches only the tests whose ``// builds:`` line names
 it, and reads every test file, since tests share tasks. Verilator drops the
 tasks that no dispatched test calls, which cut the testbench's C++ of
