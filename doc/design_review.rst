@@ -461,7 +461,8 @@ the fix and the test or run that covers each.
      - make test-che, 16-antenna bench, case "no free context" (six
        bundles of one RE at the legal rate, four cut INVALID, two dropped
        with one FRAMING pulse each and no allocation or che_done, then two
-       valid bundles).
+       valid bundles); che checker assertion a_drop_when_full in every unit
+       and top-level run.
    * - C-19
      - The 16-antenna bench of the che unit test had no saturated
        antennas and no refused allocation.

@@ -153,6 +153,12 @@ module nkr_che_chk #(
   assert property (@(posedge clk) disable iff (checks_off) fin_read && acc_read |->
                    fin_buf != acc_buf);
 
+  // A bundle is dropped, with FRAMING, only when every context or both
+  // accumulators were held, and it asks for no slot
+  a_drop_when_full :
+  assert property (@(posedge clk) disable iff (checks_off) che_err[NKR_ERR_FRAMING] |->
+                   $past(ring_used == 3'd4 || buf_busy == 2'b11) && !che_alloc_valid);
+
   // --------------------------------------------------------------------------
   // Cover points
   // --------------------------------------------------------------------------
