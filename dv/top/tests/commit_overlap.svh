@@ -3,6 +3,7 @@
 // ============================================================================
 // builds: a16_l4_c1
 // seeds: 1 2 3
+// accept: a16_l4_c1/2 a16_l4_c1/3
 
 // Bus times of one APB write and of the next uplink beat
 class overlap_watch;
