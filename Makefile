@@ -102,9 +102,9 @@ CI_RUNS     := $(patsubst ci/%,%,$(filter ci/%,$(RUNS)))
 # so that short runs fill the end. SLOW_BUILDS holds the top-level builds of
 # CI by their CPU time, and make ci starts these builds first. The lists
 # hold measured figures and only set the order.
-SLOW_TESTS  := accuracy cover_dn_stall tree_order tree_child_reset tree_drop reconfig frame_wrap tree_crc_slot \
-               cover_dl_cut cover_child_wait tree_stale_epoch tree_drop_data tree_quad tree_dl tree_crc che
-SLOW_BUILDS := a16_l8_c4 a64_l16_c2 a16_l4_c4 a16_l4_c2 a32_l8_c2 a64_l16_c1 a128_l16_c1 a16_l4_c1
+SLOW_TESTS  := accuracy tree_quad cover_dn_stall reconfig tree_order frame_wrap tree_child_reset cover_child_wait \
+               tree_reset_recover tree_drop cover_dl_cut tree_stale_epoch tree_drop_data tree_crc_slot tree_crc che
+SLOW_BUILDS := a16_l8_c4 a64_l16_c2 a16_l4_c2 a32_l8_c2 a128_l16_c1 a64_l16_c1 a16_l4_c1
 runs_on      = $(foreach run,$(2),$(if $(filter $(1),$(word 2,$(subst /, ,$(run)))),$(run)))
 SLOW_RUNS   := $(foreach test,$(SLOW_TESTS),$(filter $(test)/%,$(CI_RUNS)))
 SLOW_RUNS   += $(foreach build,$(SLOW_BUILDS),$(filter-out $(SLOW_RUNS),$(call runs_on,$(build),$(CI_RUNS))))

@@ -1065,20 +1065,23 @@ design keeps -Os. With ``--output-split 100000`` (58 C++ files instead of 88)
 the same build took 430 s of CPU time against 342 s with Verilator's
 default, so the default is kept.
 
-The runs below moved from CI to the accept suite (``// accept:``). Most
+The runs below moved from CI to the accept suite (``// accept:``, and for
+a unit build a ``vflags.txt`` line that begins with ``accept:``). Most
 repeat the scenario of a CI run on another seed, which changes only the
 random draws and the APB clock. The others run a case that a CI run on
 another build still covers: the downlink run of the 128-antenna chip is
 checked against the same 128-antenna model as the two-chip tree of
 a64_l16_c2, the one-PRB rule runs of the 128-antenna chip repeat those of
-the 64-antenna chip with the rule's other figures, and
-the Gram cuts of a16_l8_c4 are those of a16_l4_c4 with the cut in the
-packet's second link frame. The CI run beside each still covers its
-feature, and ``make test-<test>`` runs both. On a machine loaded about five
-times over its cores, the CI runs of accuracy, frame_wrap and corners took
-334 s, 182 s and 67 s of CPU time, and in ``make ci`` of commit 810f9b1
-the runs of tree_order, tree_child_reset and tree_cut_gram on a16_l4_c4
-took 202 s, 187 s and 141 s each.
+the 64-antenna chip with the rule's other figures, the Gram cuts of
+a16_l8_c4 are those of a16_l4_c4 with the cut in the packet's second link
+frame, and the four-chip runs of a16_l4_c4 repeat a two-chip run or run
+on a16_l8_c4 in CI. The middle sizes of the mac, wgen and inv unit tests
+repeat the full and the reduced size, and the top-level builds a32_l8_c2
+and a16_l8_c4 run those units at that size in CI. The CI run beside each
+still covers its feature, and ``make test-<test>`` runs both. CI
+therefore builds no a16_l4_c4. No CI run resets the middle chip of a
+four-chip tree (tree_child_reset, odd seeds on a16_l4_c4), which
+``make accept`` runs.
 
 ====================================  =====================================================
 accept run                            CI run of the feature
@@ -1094,48 +1097,57 @@ gains_level/a64_l16_c1/2              gains_level/a64_l16_c1/1
 generations/a64_l16_c1/2              generations/a64_l16_c1/1
 k_not_multiple/a64_l16_c1/2           k_not_multiple/a64_l16_c1/1
 missed_bundle/a64_l16_c1/2            missed_bundle/a64_l16_c1/1
-reconfig/a64_l16_c1/2                 reconfig/a64_l16_c1/1 and reconfig/a16_l4_c1/1, /2
+reconfig/a64_l16_c1/2                 reconfig/a64_l16_c1/1 and reconfig/a16_l4_c1/1
+reconfig/a16_l4_c1/2                  reconfig/a16_l4_c1/1
+resets/a64_l16_c1/2, /3               resets/a64_l16_c1/1
+commit_overlap/a16_l4_c1/2, /3        commit_overlap/a16_l4_c1/1
 smoke/a64_l16_c1/2                    smoke/a64_l16_c1/1
 twin_users/a64_l16_c1/2               twin_users/a64_l16_c1/1
 wst_unopened/a64_l16_c1/2             wst_unopened/a64_l16_c1/1
 bundles_1prb_inside/a128_l16_c1/1     bundles_1prb_inside/a64_l16_c1/1 and
-                                      tree_identity/a128_l16_c1/1 (the 128-antenna
-                                      build)
+                                      tree_identity/a128_l16_c1/1 (the 128-antenna build)
 bundles_1prb_outside/a128_l16_c1/1    bundles_1prb_outside/a64_l16_c1/1
 tree_dl/a128_l16_c1/1                 tree_dl/a64_l16_c2/1
-tree_drop/a16_l4_c4/1, /2             tree_drop/a16_l4_c2/1 (the deepest leaf of two
-                                      chips)
+tree_dl/a16_l4_c4/1                   tree_dl/a64_l16_c2/1
+tree_drop/a16_l4_c4/1, /2             tree_drop/a16_l4_c2/1 (the deepest leaf of two chips)
 tree_drop/a16_l4_c2/2                 tree_drop/a16_l4_c2/1
-tree_quad/a16_l4_c4/2                 tree_quad/a16_l4_c4/1
-tree_order/a16_l4_c4/2                tree_order/a16_l4_c4/1 (two of the four
-                                      permutations)
+tree_quad/a16_l4_c4/1, /2             tree_quad/a16_l8_c4/1 (four chips at eight layers)
+tree_quad/a16_l8_c4/2                 tree_quad/a16_l8_c4/1
+tree_reset_recover/a16_l4_c4/1        tree_reset_recover/a16_l8_c4/1
+tree_order/a16_l4_c4/1, /2            tree_order/a16_l4_c2/1 (both orders of two chips)
 tree_order/a16_l4_c2/2                tree_order/a16_l4_c2/1
 tree_drop_data/a16_l4_c2/2            tree_drop_data/a16_l4_c2/1
-tree_drop_data/a16_l4_c4/2            tree_drop_data/a16_l4_c4/1
+tree_drop_data/a16_l4_c4/1, /2        tree_drop_data/a16_l4_c2/1
 tree_stale_epoch/a16_l4_c4/1          tree_stale_epoch/a16_l4_c2/1
-sweep/a16_l4_c4/1                     tree_quad/a16_l4_c4/1 (the same point)
-sweep/a64_l16_c2/1                    tree_pair/a64_l16_c2/1 (the same point)
+sweep/a16_l4_c4/1                     tree_quad/a16_l8_c4/1 (four chips)
+sweep/a64_l16_c2/1                    tree_identity/a64_l16_c2/1 (the same point)
 sweep/a64_l16_c1/1                    uc1_short/a64_l16_c1/1 (the same point)
-dl_bits/a64_l16_c1/2                  dl_bits/a64_l16_c1/1 and dl_bits/a16_l4_c1/2
-                                      (the same case)
-dl_bundle_change/a64_l16_c1/2         dl_bundle_change/a64_l16_c1/1 and
-                                      dl_bundle_change/a16_l4_c1/2 (the same case)
-dl_layer_change/a64_l16_c1/2          dl_layer_change/a64_l16_c1/1 and
-                                      dl_layer_change/a16_l4_c1/2 (the same case)
+dl_bits/a64_l16_c1/2                  dl_bits/a16_l4_c1/2 (the same case)
+dl_bits/a16_l4_c1/1                   dl_bits/a64_l16_c1/1 (the same case)
+dl_bundle_change/a64_l16_c1/2         dl_bundle_change/a16_l4_c1/2 (the same case)
+dl_bundle_change/a16_l4_c1/1          dl_bundle_change/a64_l16_c1/1 (the same case)
+dl_layer_change/a64_l16_c1/2          dl_layer_change/a16_l4_c1/2 (the same case)
+dl_layer_change/a16_l4_c1/1           dl_layer_change/a64_l16_c1/1 (the same case)
+dl_bind_gap/a16_l4_c4/1               dl_bind_gap/a16_l4_c2/1 (the probe on a tree)
 pilot_unset/a64_l16_c1/2, /3          pilot_unset/a64_l16_c1/1
 regs/a64_l16_c1/2, /3                 regs/a64_l16_c1/1
 tree_pair/a16_l4_c2/2                 tree_pair/a16_l4_c2/1
-tree_pair/a64_l16_c2/2                tree_pair/a64_l16_c2/1
+tree_pair/a64_l16_c2/1, /2            tree_identity/a64_l16_c2/1 (the same scenario) and
+                                      tree_pair/a16_l4_c2/1
 tree_dl_leakage/a16_l4_c4/1           tree_dl_leakage/a16_l4_c2/1
-tree_crc_slot/a16_l4_c4/1             tree_crc_slot/a16_l4_c2/1 (the leaf's frames
-                                      replayed across the slot boundary)
-tree_child_reset/a16_l4_c4/2          tree_child_reset/a16_l4_c2/1 (a leaf reset) and
-                                      tree_child_reset/a16_l4_c4/1 (the middle chip)
+tree_crc_slot/a16_l4_c4/1             tree_crc_slot/a16_l4_c2/1 (the leaf's frames replayed
+                                      across the slot boundary)
+tree_child_reset/a16_l4_c4/1, /2      tree_child_reset/a16_l4_c2/1 (a leaf reset)
 tree_child_reset/a16_l4_c2/2          tree_child_reset/a16_l4_c2/1
-tree_crc/a16_l4_c4/2                  tree_crc/a16_l4_c4/1 and tree_crc/a16_l4_c2/2 (the
-                                      other error interval)
+tree_crc/a16_l4_c4/1, /2              tree_crc/a16_l4_c2/1 and /2 (both error intervals)
 tree_cut_gram/a16_l4_c4/1             tree_cut_gram/a16_l8_c4/1 (the short cut)
 tree_cut_gram/a16_l4_c4/2             tree_cut_gram/a16_l8_c4/2 (the long cut)
+mac/32x8/1, /2 (unit)                 mac/64x16 and mac/16x4, and sweep/a32_l8_c2/1 (the
+                                      32x8 chip)
+wgen/32x8/1, /2 (unit)                wgen/64x16 and wgen/16x4, and sweep/a32_l8_c2/1 (the
+                                      32x8 chip)
+inv/8/1 to /5 (unit)                  inv/16 and inv/4, and the a16_l8_c4 runs (eight
+                                      layers)
 ====================================  =====================================================
 
 7.2 Coverage

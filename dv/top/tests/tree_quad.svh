@@ -1,9 +1,9 @@
 // ============================================================================
 // tree_quad.svh  Four chips, tree of depth two, use case 1 checks
 // ============================================================================
-// builds: a16_l4_c4
+// builds: a16_l4_c4 a16_l8_c4
 // seeds: 1 2
-// accept: a16_l4_c4/2
+// accept: a16_l4_c4/1 a16_l4_c4/2 a16_l8_c4/2
 
 `include "nkr_tb_tree.svh"
 

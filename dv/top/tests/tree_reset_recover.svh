@@ -1,8 +1,9 @@
 // ============================================================================
 // tree_reset_recover.svh  Root reset while children's Gram is on its way
 // ============================================================================
-// builds: a16_l4_c4
+// builds: a16_l4_c4 a16_l8_c4
 // seeds: 1
+// accept: a16_l4_c4/1
 
 `include "nkr_tb_tree.svh"
 
