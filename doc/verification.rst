@@ -1052,18 +1052,21 @@ it, and reads every test file, since tests share tasks. Verilator drops the
 tasks that no dispatched test calls, which cut the testbench's C++ of
 a16_l4_c1 from 60 s to 16 s of CPU time and its Verilator step from 45 s
 to 38 s. A test run on a build that its header does not name fails with
-``no test named``. The link unit test and
-the design in the top-level builds stay at Verilator's -Os, because their
-runs take minutes. The top-level testbench's own files are compiled at
--O0 (``dv/top/common/tb_compile.mk``), because every test ends up in one
+``no test named``. The link unit test stays at Verilator's -Os, because its
+runs take minutes. The design in the top-level builds is compiled at -O1
+and the top-level testbench's own files at -O0
+(``dv/top/common/tb_compile.mk``), because every test ends up in one
 coroutine function that gcc takes over 20 minutes to compile at -Os and
 90 seconds at -O0, and ``nkr_top`` is kept out of the testbench's files for
 this (``dv/top/common/tb.vlt``). A dl_overlap run on a16_l4_c1 took 23 s
-with this split and 24 s with the whole build at -Os. The whole a16_l4_c1
-build at -O0 compiled in about 7 % less CPU time than with this split, so the
-design keeps -Os. With ``--output-split 100000`` (58 C++ files instead of 88)
-the same build took 430 s of CPU time against 342 s with Verilator's
-default, so the default is kept.
+with this split and 24 s with the whole build at -Os. In one build of
+a64_l16_c1 the design's files took 116 s of compiler CPU time at -O1
+against 142 s at -Os, and a frame_wrap run took 96 s on either build (both
+pairs side by side on the same loaded machine). The whole a16_l4_c1 build at
+-O0 compiled in about 7 % less CPU time than with the -Os split. With
+``--output-split 100000`` (58 C++ files instead of 88) the same build took
+430 s of CPU time against 342 s with Verilator's default, so the default is
+kept.
 
 The runs below moved from CI to the accept suite (``// accept:``, and for
 a unit build a ``vflags.txt`` line that begins with ``accept:``). Most
@@ -1080,7 +1083,8 @@ repeat the full and the reduced size, and the top-level builds a32_l8_c2
 and a16_l8_c4 run those units at that size in CI. The CI run beside each
 still covers its feature, and ``make test-<test>`` runs both. CI
 therefore builds no a16_l4_c4. No CI run resets the middle chip of a
-four-chip tree (tree_child_reset, odd seeds on a16_l4_c4), which
+four-chip tree (tree_child_reset, odd seeds on a16_l4_c4) or cuts a leaf's Gram
+packet for less than CFG_CTO (tree_cut_gram, odd seeds), which
 ``make accept`` runs.
 
 ====================================  =====================================================
@@ -1129,6 +1133,8 @@ dl_bundle_change/a16_l4_c1/1          dl_bundle_change/a64_l16_c1/1 (the same ca
 dl_layer_change/a64_l16_c1/2          dl_layer_change/a16_l4_c1/2 (the same case)
 dl_layer_change/a16_l4_c1/1           dl_layer_change/a64_l16_c1/1 (the same case)
 dl_bind_gap/a16_l4_c4/1               dl_bind_gap/a16_l4_c2/1 (the probe on a tree)
+dl_bind_gap/a16_l4_c1/1               dl_bind_gap/a64_l16_c1/1 (one chip)
+cover_flush/a16_l4_c2/2               cover_flush/a16_l4_c2/1 (the earlier root reset)
 pilot_unset/a64_l16_c1/2, /3          pilot_unset/a64_l16_c1/1
 regs/a64_l16_c1/2, /3                 regs/a64_l16_c1/1
 tree_pair/a16_l4_c2/2                 tree_pair/a16_l4_c2/1
@@ -1139,8 +1145,10 @@ tree_crc_slot/a16_l4_c4/1             tree_crc_slot/a16_l4_c2/1 (the leaf's fram
                                       across the slot boundary)
 tree_child_reset/a16_l4_c4/1, /2      tree_child_reset/a16_l4_c2/1 (a leaf reset)
 tree_child_reset/a16_l4_c2/2          tree_child_reset/a16_l4_c2/1
-tree_crc/a16_l4_c4/1, /2              tree_crc/a16_l4_c2/1 and /2 (both error intervals)
-tree_cut_gram/a16_l4_c4/1             tree_cut_gram/a16_l8_c4/1 (the short cut)
+tree_crc/a16_l4_c4/1, /2              tree_crc/a16_l4_c2/2 (the other error interval)
+tree_crc/a16_l4_c2/1                  tree_crc/a16_l4_c2/2 (the other error interval)
+tree_cut_gram/a16_l4_c4/1             tree_cut_gram/a16_l8_c4/2 (the long cut)
+tree_cut_gram/a16_l8_c4/1             tree_cut_gram/a16_l8_c4/2 (the long cut)
 tree_cut_gram/a16_l4_c4/2             tree_cut_gram/a16_l8_c4/2 (the long cut)
 mac/32x8/1, /2 (unit)                 mac/64x16 and mac/16x4, and sweep/a32_l8_c2/1 (the
                                       32x8 chip)

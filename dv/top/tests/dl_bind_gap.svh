@@ -3,7 +3,7 @@
 // ============================================================================
 // builds: a16_l4_c1 a64_l16_c1 a16_l4_c2 a16_l4_c4
 // seeds: 1
-// accept: a16_l4_c4/1
+// accept: a16_l4_c4/1 a16_l4_c1/1
 
 `include "nkr_tb_dl.svh"
 `include "nkr_tb_tree.svh"
