@@ -1060,8 +1060,8 @@ coroutine function that gcc takes over 20 minutes to compile at -Os and
 90 seconds at -O0, and ``nkr_top`` is kept out of the testbench's files for
 this (``dv/top/common/tb.vlt``). A dl_overlap run on a16_l4_c1 took 23 s
 with this split and 24 s with the whole build at -Os. In one build of
-a64_l16_c1 the design's files took 116 s of compiler CPU time at -O1
-against 142 s at -Os, and a frame_wrap run took 96 s on either build (both
+a64_l16_c1 the design's files took 110 s of compiler CPU time at -O1
+against 138 s at -Os, and a frame_wrap run took 96 s on either build (both
 pairs side by side on the same loaded machine). The whole a16_l4_c1 build at
 -O0 compiled in about 7 % less CPU time than with the -Os split. With
 ``--output-split 100000`` (58 C++ files instead of 88) the same build took
@@ -1307,57 +1307,104 @@ CI. Each run prints its states and time.
 7.4 CPU time
 ------------
 
-CI must finish ``.ci/run`` within 120 minutes on a machine of two cores,
-so the CPU time of ``make ci`` over two, plus its longest job, must stay
-well below that. The table below gives the CPU minutes of each part of a
-``.ci/run`` on a clean clone of commit 0f1abd5 with an empty HOME, on this
-8-core machine with nothing else running, from ``dv/bin/ci_costs`` and the
-shell's ``times``. The run took 939 s and 124 CPU minutes.
+CI must finish ``.ci/run`` within 90 minutes on a machine of two cores
+(``taskset -c 0,1``, where ``nproc`` gives 2), and aims at half an hour on
+eight. On two cores the run takes about half the CPU time of ``make ci``,
+plus the tail of its longest job. A ``.ci/run`` of commit f915766 on a
+clean clone took 2,165 s and 282 CPU minutes (builds 116, runs 155) on an
+8-core machine of a slower host, which would need about 141 minutes on two
+of its cores. The same release took 124 to 154 CPU minutes on this machine,
+so ``make ci`` must come down to about 55 % of that, or 70 to 80 CPU
+minutes here.
 
-==========================  ===========  ==========
-part                        build (min)  runs (min)
-==========================  ===========  ==========
-a64_l16_c1                  3.7          14.7
-a64_l16_c2                  6.1          2.6
-a128_l16_c1                 3.6          0.4
-a32_l8_c2                   4.0          0.5
-a16_l4_c4                   5.4          9.0
-a16_l4_c1 (coverage)        2.7          7.0
-a16_l4_c2 (coverage)        4.5          12.2
-a16_l8_c4 (coverage)        8.2          7.9
-unit tests                  14.0         2.6
-mutants                     5.0          3.4
-other targets               6.4
-total                       123.8
-==========================  ===========  ==========
+The table below gives the CPU time of the parts of ``make ci`` at commit
+f915766, from ``dv/bin/ci_costs`` of a ``.ci/run`` of that commit under
+``taskset -c 0,1`` on this machine, for the jobs that had ended when this
+table was written (every top-level build and run of CI). The unit builds
+are from ``make test-<unit>`` on cores 2 to 7 of this machine while it was
+loaded about five times over its cores. The unit runs, the mutants and the
+other targets were not measured in this round. In the run of commit 0f1abd5
+on the idle machine they took 2.6, 8.4 and 6.4 CPU minutes and the unit
+builds 14.0.
 
-The other targets are lint, elab, formal-ci (the weight-store proof took
-80 s), the NumPy check and the coverage merge. In that run ``make test``
-gave 130 passed and 0 failed, ``make mutants`` killed 28 of 30 (M11 and M28
-waived), and ``make coverage``, lint, elab and formal-ci passed.
+=============================  ==========  ==========
+part                           build (s)   runs (s)
+=============================  ==========  ==========
+a64_l16_c1                     275         1,047
+a64_l16_c2                     395         166
+a128_l16_c1                    280         26
+a32_l8_c2                      294         33
+a16_l4_c4                      387         649
+a16_l4_c1 (coverage)           209         508
+a16_l4_c2 (coverage)           319         870
+a16_l8_c4 (coverage)           548         551
+top level, all                 2,707       3,850
+unit tests (loaded)            about 1,100
+=============================  ==========  ==========
 
-The CPU time of the same jobs grows with the machine's load. A ``.ci/run``
-of commit e72cf8c, while other jobs loaded the machine for the first half of
-the run, took 190 CPU minutes and 2,993 s, with builds 40 % and the
-weight-store proof seven times dearer. That commit still ran the runs that
-later moved to the accept suite (tree_drop, tree_stale_epoch and sweep on
-a16_l4_c4, the second four-chip seed of tree_drop_data, the sweep points of
-a64_l16_c1 and a64_l16_c2, and the repeated seeds of dl_bits,
-dl_bundle_change, dl_layer_change, pilot_unset and regs on a64_l16_c1),
-which took 8.7 CPU minutes in it.
+The top-level builds and runs make up about 109 of the CPU minutes. Each
+build spends 80 to 100 s in the Verilator step on one core. In the C++ of
+a64_l16_c1 (243 s of compiler time in 138 files) the design's files at -Os
+took 138 s, Verilator's runtime files 14 s, the files of constructors and
+initial values at -O0 48 s and the testbench's files at -O0 34 s. Each file also loads the precompiled
+header of 113 MB, which alone costs about 0.4 s. ccache hits across builds
+only Verilator's runtime files (about 14 s a build), because the precompiled
+header and every generated header differ from build to build. A compile that
+misses the cache took the same CPU time as one without ccache (2.4 s for one
+design file), so ccache stays for the mutant builds.
 
-The remaining time is mostly the top-level runs, 54 CPU minutes, of which
-the two- and four-chip builds of 16 antennas take 29. A further saving
-would come from the testbench choosing the chips and layers in use at run
-time, so that one coverage build of a16_l8_c4 runs the tests of a16_l4_c2 and
-a16_l4_c4 as well, and from shorter tree tests.
+The changes below cut the CPU time of ``make ci``. The figures of removed
+runs and builds are those of the table above. The runs added to a16_l8_c4
+were measured with ``make`` on the loaded machine, as were the unit builds
+and the -O1 build, whose pair of builds and pair of frame_wrap runs ran side
+by side. Every remaining CI run of a moved test is unchanged and passed in
+the ``.ci/run`` above, and the added runs passed.
 
-The tests dl_bind_gap and close_pilots came after that run and are not in
-its figures. Their four CI runs took 39 s (a16_l4_c1, coverage build), 42 s
-and twice 16 s (a64_l16_c1) of CPU time through ``make test-<test>`` on a
-machine loaded about one and a half times over its cores, about two CPU
-minutes in all. The tree runs of dl_bind_gap and the two runs of
-tree_stall_pilot came later still. They took 46 s (a16_l4_c2, coverage
-build), 80 s (a16_l4_c4), 31 s and 33 s (tree_stall_pilot, a16_l4_c2,
-coverage build) of CPU time through ``make test-<test>``, about three CPU
-minutes in all, and the one-chip runs of dl_bind_gap took 35 s and 41 s.
+===========================================================  ==========
+change                                                       saved (s)
+===========================================================  ==========
+a16_l4_c4 no longer built in CI: its build                   387
+its runs to the accept suite or to a16_l8_c4                 649
+tree_quad and tree_reset_recover added to a16_l8_c4          -206
+tree_cut_gram/a16_l8_c4/1 to accept (the long cut stays)     175
+reconfig/a16_l4_c1/2, commit_overlap/a16_l4_c1/2 and /3      184
+resets/a64_l16_c1/2 and /3, tree_pair/a64_l16_c2/1           119
+cover_flush/a16_l4_c2/2, tree_crc/a16_l4_c2/1                86
+dl_bind_gap/a16_l4_c1/1, the a16_l4_c1 seed 1 of dl_bits,    64
+dl_bundle_change and dl_layer_change
+unit builds mac/32x8, wgen/32x8 and inv/8 to accept          173
+design of the top-level builds at -O1 (28 s for             about 180
+a64_l16_c1, estimated for seven builds)
+total                                                        about 1,810
+===========================================================  ==========
+
+With the coverage data of the ``.ci/run`` above, merged without the runs
+that left the coverage builds and with the two added runs, ``make
+coverage``'s summary met every floor: every cover point, and at least
+91.5 % of lines (mac) and 91.5 % of branches (seq) of each unit. Leaving
+out reconfig/a16_l4_c1/1 or dl_calib/a16_l4_c1/1 as well put seq's branches
+at 89.8 %, so both stay in CI. The mutants run against the last build of
+each unit, which is unchanged, so ``make mutants`` runs the same builds and
+seeds as before.
+
+From about 141 CPU minutes on this machine (the measured top level and the
+figures of commit 0f1abd5 for the rest), ``make ci`` is estimated at about
+111 CPU minutes, or 78 %. That is not the 55 % that two cores of the slower host
+need, which at this share would take about 110 minutes. The largest parts
+left are the seven top-level builds (about 36 minutes) and the runs of
+a64_l16_c1 and a16_l4_c2 (about 30). A figure of a two-core ``.ci/run``
+after these changes will be added separately.
+
+Further savings that were weighed and not made:
+
+* The full-size unit builds (mac/64x16, wgen/64x16, dl/64x16 and inv/16,
+  about 390 s) could move to the accept suite, since a64_l16_c1 runs these
+  units at full size, but no coverage build has 64 antennas, so their
+  widths would then be checked only by the top-level tests.
+* The testbench could choose the chips and layers in use at run time, so
+  that one coverage build of a16_l8_c4 also runs the tests of a16_l4_c2,
+  which would save a build and the second coverage run of each tree test.
+  This changes ``tb_top`` and is left for a later release.
+* Keeping the testbench's own lines out of coverage (``coverage_off`` on
+  ``dv/top``) saved 4 % of the a16_l4_c1 coverage build and nothing in a
+  dl_overlap run, so it was not kept.

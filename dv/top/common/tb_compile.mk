@@ -7,7 +7,7 @@
 Vtb_top_tb_top%.o: OPT_FAST = -O0
 Vtb_top_tb_top%.o: OPT_SLOW = -O0
 
-# The design is compiled at -O1, which took 18 % less CPU time than -Os
+# The design is compiled at -O1, which took 20 % less CPU time than -Os
 # for the design files of a64_l16_c1, with the same run time of frame_wrap.
 OPT_FAST := -O1
 
