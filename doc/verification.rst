@@ -1327,20 +1327,20 @@ other targets were not measured in this round. In the run of commit 0f1abd5
 on the idle machine they took 2.6, 8.4 and 6.4 CPU minutes and the unit
 builds 14.0.
 
-=============================  ==========  ==========
-part                           build (s)   runs (s)
-=============================  ==========  ==========
-a64_l16_c1                     275         1,047
-a64_l16_c2                     395         166
-a128_l16_c1                    280         26
-a32_l8_c2                      294         33
-a16_l4_c4                      387         649
-a16_l4_c1 (coverage)           209         508
-a16_l4_c2 (coverage)           319         870
-a16_l8_c4 (coverage)           548         551
-top level, all                 2,707       3,850
-unit tests (loaded)            about 1,100
-=============================  ==========  ==========
+======================  ===========  ========
+part                    build (s)    runs (s)
+======================  ===========  ========
+a64_l16_c1              275          1,047
+a64_l16_c2              395          166
+a128_l16_c1             280          26
+a32_l8_c2               294          33
+a16_l4_c4               387          649
+a16_l4_c1 (coverage)    209          508
+a16_l4_c2 (coverage)    319          870
+a16_l8_c4 (coverage)    548          551
+top level, all          2,707        3,850
+unit tests (loaded)     about 1,100
+======================  ===========  ========
 
 The top-level builds and runs make up about 109 of the CPU minutes. Each
 build spends 80 to 100 s in the Verilator step on one core. In the C++ of
@@ -1353,30 +1353,30 @@ header and every generated header differ from build to build. A compile that
 misses the cache took the same CPU time as one without ccache (2.4 s for one
 design file), so ccache stays for the mutant builds.
 
-The changes below cut the CPU time of ``make ci``. The figures of removed
-runs and builds are those of the table above. The runs added to a16_l8_c4
+The changes below cut the CPU time of ``make ci``, and every run they name
+moved to the accept suite. The figures of removed runs and builds are those
+of the table above. The runs added to a16_l8_c4
 were measured with ``make`` on the loaded machine, as were the unit builds
 and the -O1 build, whose pair of builds and pair of frame_wrap runs ran side
-by side. Every remaining CI run of a moved test is unchanged and passed in
-the ``.ci/run`` above, and the added runs passed.
+by side. Every top-level CI run that remains passed in the
+``.ci/run`` above (tree_stall_pilot as its listed failure), and the two
+added runs passed.
 
-===========================================================  ==========
-change                                                       saved (s)
-===========================================================  ==========
-a16_l4_c4 no longer built in CI: its build                   387
-its runs to the accept suite or to a16_l8_c4                 649
-tree_quad and tree_reset_recover added to a16_l8_c4          -206
-tree_cut_gram/a16_l8_c4/1 to accept (the long cut stays)     175
-reconfig/a16_l4_c1/2, commit_overlap/a16_l4_c1/2 and /3      184
-resets/a64_l16_c1/2 and /3, tree_pair/a64_l16_c2/1           119
-cover_flush/a16_l4_c2/2, tree_crc/a16_l4_c2/1                86
-dl_bind_gap/a16_l4_c1/1, the a16_l4_c1 seed 1 of dl_bits,    64
-dl_bundle_change and dl_layer_change
-unit builds mac/32x8, wgen/32x8 and inv/8 to accept          173
-design of the top-level builds at -O1 (28 s for             about 180
-a64_l16_c1, estimated for seven builds)
-total                                                        about 1,810
-===========================================================  ==========
+======================================================================  ===========
+change                                                                  saved (s)
+======================================================================  ===========
+a16_l4_c4 no longer built in CI, its build                              387
+its runs, to the accept suite or to a16_l8_c4                           649
+tree_quad and tree_reset_recover added to a16_l8_c4                     -206
+tree_cut_gram/a16_l8_c4/1 (the long cut stays)                          175
+reconfig/a16_l4_c1/2, commit_overlap/a16_l4_c1/2 and /3                 184
+resets/a64_l16_c1/2 and /3, tree_pair/a64_l16_c2/1                      119
+cover_flush/a16_l4_c2/2, tree_crc/a16_l4_c2/1                           86
+dl_bind_gap, dl_bits, dl_bundle_change, dl_layer_change on a16_l4_c1/1  64
+unit builds mac/32x8, wgen/32x8 and inv/8                               173
+design at -O1 (28 s for a64_l16_c1, estimated for seven builds)         about 180
+total                                                                   about 1,810
+======================================================================  ===========
 
 With the coverage data of the ``.ci/run`` above, merged without the runs
 that left the coverage builds and with the two added runs, ``make
