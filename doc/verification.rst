@@ -1353,20 +1353,20 @@ header and every generated header differ from build to build. A compile that
 misses the cache took the same CPU time as one without ccache (2.4 s for one
 design file), so ccache stays for the mutant builds.
 
-The changes below cut the CPU time of ``make ci``, and every run they name
-moved to the accept suite. The figures of removed runs and builds are those
-of the table above. The runs added to a16_l8_c4
-were measured with ``make`` on the loaded machine, as were the unit builds
-and the -O1 build, whose pair of builds and pair of frame_wrap runs ran side
-by side. Every top-level CI run that remains passed in the
-``.ci/run`` above (tree_stall_pilot as its listed failure), and the two
-added runs passed.
+The changes below cut the CPU time of ``make ci``. Every run they name
+moved to the accept suite, except tree_quad and tree_reset_recover, which
+moved to a16_l8_c4. The figures of removed runs and builds are those of the
+table above. The runs added to a16_l8_c4, the unit builds and the -O1 build
+were measured with ``make`` on the loaded machine, and the -O1 pair of
+builds and pair of frame_wrap runs ran side by side. Every top-level CI run
+that remains passed in the ``.ci/run`` above (tree_stall_pilot as its
+listed failure), and the two added runs passed.
 
 ======================================================================  ===========
 change                                                                  saved (s)
 ======================================================================  ===========
 a16_l4_c4 no longer built in CI, its build                              387
-its runs, to the accept suite or to a16_l8_c4                           649
+its runs                                                                649
 tree_quad and tree_reset_recover added to a16_l8_c4                     -206
 tree_cut_gram/a16_l8_c4/1 (the long cut stays)                          175
 reconfig/a16_l4_c1/2, commit_overlap/a16_l4_c1/2 and /3                 184
@@ -1389,8 +1389,8 @@ seeds as before.
 
 From about 141 CPU minutes on this machine (the measured top level and the
 figures of commit 0f1abd5 for the rest), ``make ci`` is estimated at about
-111 CPU minutes, or 78 %. That is not the 55 % that two cores of the slower host
-need, which at this share would take about 110 minutes. The largest parts
+111 CPU minutes, or 78 %. That is not the 55 % that two cores of the
+slower host need, which at this share would take about 110 minutes. The largest parts
 left are the seven top-level builds (about 36 minutes) and the runs of
 a64_l16_c1 and a16_l4_c2 (about 30). A figure of a two-core ``.ci/run``
 after these changes will be added separately.
