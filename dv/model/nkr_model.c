@@ -199,6 +199,9 @@ struct nkr_model {
 
   /* Tree merge timeout set by the testbench */
   int merge_timeout;
+
+  /* Bundles from this index on find no free weight-store slot, -1 none */
+  int no_slot_from;
 };
 
 /* ============================================================================
@@ -294,6 +297,7 @@ nkr_model_t *nkr_model_new(int antennas, int layers, int prbs)
   m->antennas = antennas;
   m->layers = layers;
   m->prbs = prbs;
+  m->no_slot_from = -1;
   m->beats = antennas / NKR_M_LANES;
   m->bundles_max = prbs / 2;
   m->q_cap = 1024;
@@ -323,6 +327,11 @@ void nkr_model_force_timeout(nkr_model_t *m, int on)
 void nkr_model_merge_timeout(nkr_model_t *m, int on)
 {
   m->merge_timeout = on;
+}
+
+void nkr_model_no_slot(nkr_model_t *m, int first_bundle)
+{
+  m->no_slot_from = first_bundle;
 }
 
 int nkr_model_bundle_view(const nkr_model_t *m, uint32_t gen, int bundle,
@@ -573,6 +582,17 @@ static void bundle_close(nkr_model_t *m, acc_t *acc)
   b->nsc = acc->received;
   free(g->b[acc->bundle]);
   g->b[acc->bundle] = b;
+
+  if (m->no_slot_from >= 0 && acc->bundle >= m->no_slot_from) {
+    b->valid = 0;
+    b->resid = 0;
+    b->dof = 0;
+    b->bflags = (1u << NKR_M_BF_INVALID) | (1u << NKR_M_BF_NO_SLOT);
+    m->err |= 1u << NKR_M_ERR_NO_SLOT;
+    m->cnt[NKR_M_CNT_BUNDLE_BAD]++;
+    if (m->verbose) fprintf(stderr, "model: gen %05x bundle %d no slot\n", b->gen, b->bundle);
+    return;
+  }
 
   if (acc->truncated || acc->pilot_unset) {
     b->valid = 0;

@@ -315,6 +315,11 @@ void nkr_model_force_timeout(nkr_model_t *m, int on);
  * MERGE_TO) */
 void nkr_model_merge_timeout(nkr_model_t *m, int on);
 
+/* Weight-store slots the model does not count: while first_bundle >= 0,
+ * every bundle of that index or above that closes is refused a slot
+ * (invalid, NO_SLOT) */
+void nkr_model_no_slot(nkr_model_t *m, int first_bundle);
+
 /* Read access to a stored bundle */
 typedef struct {
   uint32_t gen;

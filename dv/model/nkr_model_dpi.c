@@ -64,6 +64,11 @@ NKR_DPI void nkr_dpi_model_merge_timeout(int h, int on)
   if (handle_ok(h) && models[h]) nkr_model_merge_timeout(models[h], on);
 }
 
+NKR_DPI void nkr_dpi_model_no_slot(int h, int first_bundle)
+{
+  if (handle_ok(h) && models[h]) nkr_model_no_slot(models[h], first_bundle);
+}
+
 NKR_DPI void nkr_dpi_model_apb_write(int h, int addr, int data)
 {
   if (handle_ok(h) && models[h]) nkr_model_apb_write(models[h], (uint32_t)addr, (uint32_t)data);

@@ -53,6 +53,10 @@ package nkr_tb_pkg;
     input int layer,
     input int excluded
   );
+  import "DPI-C" function void nkr_dpi_model_no_slot(
+    input int h,
+    input int first_bundle
+  );
   import "DPI-C" function void nkr_dpi_model_metrics_clear(input int h);
   import "DPI-C" function real nkr_dpi_model_figure(
     input int h,

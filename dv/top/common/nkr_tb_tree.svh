@@ -102,6 +102,19 @@ longint        tree_poll_base      [CHIPS];
 int            tree_poll_count     [CHIPS];
 longint        tree_seen           [CHIPS][TREE_MAX_BUNDLES];
 
+// Input skew: a chip with a delay takes every uplink beat that many cycles
+// after the root, through a queue of its own
+typedef struct {
+  longint     at;
+  bit [511:0] data;
+  bit [95:0]  user;
+  bit         last;
+} tree_late_beat_t;
+
+int              tree_delay          [CHIPS];
+tree_late_beat_t tree_late_q         [CHIPS][$];
+longint          tree_late_stalls    = 0;
+
 // Downlink
 typedef struct {
   bit [511:0] data;
@@ -292,6 +305,7 @@ endfunction
 
 task automatic tree_idle();
   for (int c = 0; c < CHIPS; c++) begin
+    if (tree_delay[c] > 0) continue;
     u_harness.vchip[c].ul_in_tvalid = 1'b0;
     u_harness.vchip[c].ul_in_tlast  = 1'($urandom);
     for (int w = 0; w < 16; w++) u_harness.vchip[c].ul_in_tdata[32*w+:32] = $urandom;
@@ -481,6 +495,7 @@ task automatic tree_send_re(input bit [30:0] tag, input bit pilot);
   bit [95:0] user;
   int n, queued, period, cycles;
   int next[CHIPS];
+  int late[CHIPS];
   bit busy;
   bit incomplete = 1'b0;
   longint last_beat = 0;
@@ -503,10 +518,24 @@ task automatic tree_send_re(input bit [30:0] tag, input bit pilot);
 
   for (int c = 0; c < CHIPS; c++)
     next[c] = ((pilot && c == tree_drop_chip) || tree_skip[c]) ? tree_per : 0;
+  for (int c = 0; c < CHIPS; c++) begin
+    late[c] = tree_per;
+    if (tree_delay[c] > 0) begin
+      late[c] = next[c];
+      next[c] = tree_per;
+    end
+  end
   cycles = 0;
   do begin
     @(negedge u_harness.clk);
     for (int c = 0; c < CHIPS; c++) begin
+      if (late[c] < tree_per) begin
+        tree_late_q[c].push_back('{u_harness.vchip[0].cycle + longint'(tree_delay[c]),
+                                   data[tree_block[c]*tree_per+late[c]], user,
+                                   late[c] == tree_per - 1});
+        late[c]++;
+      end
+      if (tree_delay[c] > 0) continue;
       u_harness.vchip[c].ul_in_tvalid = (next[c] < tree_per);
       if (next[c] < tree_per) begin
         u_harness.vchip[c].ul_in_tdata = data[tree_block[c]*tree_per+next[c]];
@@ -526,7 +555,7 @@ task automatic tree_send_re(input bit [30:0] tag, input bit pilot);
           tree_stalls++;
         end
       end
-      if (next[c] < tree_per) busy = 1'b1;
+      if (next[c] < tree_per || late[c] < tree_per) busy = 1'b1;
     end
   end while (busy);
 
@@ -539,6 +568,48 @@ task automatic tree_send_re(input bit [30:0] tag, input bit pilot);
     tree_idle();
     repeat (period - cycles - 1) @(negedge u_harness.clk);
   end
+endtask
+
+// Beats of a delayed chip, each in the cycle its queue entry names. The
+// input is never stalled out of reset, so a beat not taken is counted as a
+// stall and dropped.
+task automatic tree_late_driver(int c);
+  tree_late_beat_t e;
+  bit offered;
+  forever begin
+    @(negedge u_harness.clk);
+    offered = tree_late_q[c].size() > 0 && tree_late_q[c][0].at <= u_harness.vchip[c].cycle;
+    if (offered) begin
+      e = tree_late_q[c].pop_front();
+      u_harness.vchip[c].ul_in_tvalid = 1'b1;
+      u_harness.vchip[c].ul_in_tdata  = e.data;
+      u_harness.vchip[c].ul_in_tuser  = e.user;
+      u_harness.vchip[c].ul_in_tlast  = e.last;
+    end else begin
+      u_harness.vchip[c].ul_in_tvalid = 1'b0;
+      u_harness.vchip[c].ul_in_tlast  = 1'($urandom);
+      for (int w = 0; w < 16; w++) u_harness.vchip[c].ul_in_tdata[32*w+:32] = $urandom;
+    end
+    @(posedge u_harness.clk);
+    if (offered && u_harness.vchip[c].ul_in_tready !== 1'b1) begin
+      tree_late_stalls++;
+      tree_stalls++;
+    end
+  end
+endtask
+
+// Delays every later uplink beat of chip c by the given cycles
+task automatic tree_set_delay(int c, int cycles);
+  if (c == 0 || c >= CHIPS) begin
+    env.fail($sformatf("chip %0d cannot take a delay", c));
+    return;
+  end
+  if (tree_delay[c] == 0 && cycles > 0) begin
+    fork
+      tree_late_driver(c);
+    join_none
+  end
+  tree_delay[c] = cycles;
 endtask
 
 // BUNDLE_OK of one chip read back to back while a pilot symbol runs
@@ -625,7 +696,7 @@ task automatic tree_timed_pilot(int at_sfn, int at_slot, int sym, int sc_lo, int
       longint at = u_harness.vchip[c].ready_at[b];
       longint from = u_harness.vchip[c].ready_from[b];
       if (tree_poll_count[c] <= b) continue;
-      if (at < t0 || from < t0 || from > pilot_end[b]) begin
+      if (at < t0 || from < t0 || from > pilot_end[b] + longint'(tree_delay[c])) begin
         env.fail($sformatf("sfn %0d slot %0d symbol %0d: bundle %0d has no exact weight-ready time on chip %0d (monitor %0d to %0d, last pilot beat %0d)",
                            at_sfn, at_slot, sym, b, c, from, at, pilot_end[b]));
         continue;
