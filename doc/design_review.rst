@@ -450,3 +450,36 @@ the fix and the test or run that covers each.
      - make gate-netlist; make gate-sim with gram and dl, ing and post,
        and seq, wst and wgen as gates (72 of 72 REs equal to the model);
        make gate-x with every unit but mac as gates.
+   * - C-18
+     - The bind gap of section 4.6 of the interface datasheet held only for
+       trees whose chips take a pilot's beats in the same cycles as the
+       root. On a real tree a child takes its input later, and the
+       datasheet gave neither the skew a tree tolerates nor the gap under
+       it. With chip 1 of a16_l4_c2 2,000 cycles behind the root, a probe
+       30 cycles after the root's last pilot beat reaches chip 1 before its
+       pilot starts, and chip 1 outputs it as zeros with GEN_MISM while the
+       root precodes it with the pilot.
+     - medium
+     - Section 5.5 of the interface datasheet gives the skew a chip may
+       have behind its parent, ``min(CFG_CTO, CFG_MTO, 248 c) - 250``
+       cycles (742 at the reset timeouts up to 64 antennas), and section
+       4.6 makes the bind gap ``s + 16`` under a skew s, with what a chip
+       gives below it. No RTL change.
+     - make test-tree_skew_bind (a16_l4_c2, skews of 2,000, 742 and 300
+       cycles). Trees of depth two are not run with skew.
+   * - C-19
+     - A bundle whose inverse never comes keeps its weight-store slot until
+       CFG_BTO. With the root reset as chip 1 of a16_l4_c2 takes pilot A of
+       136 one-PRB bundles, A holds 136 of chip 1's 144 slots for CFG_BTO
+       (30,000 cycles), and pilot B of 16 bundles a symbol period later gets
+       8 slots, so its bundles 8 to 15 are lost for the slot. The datasheet
+       did not give the outcome.
+     - medium
+     - Section 6.7 of the interface datasheet gives it: a refused bundle is
+       invalid at once with NO_SLOT, counts in BUNDLE_BAD, goes up the tree
+       invalid so the root answers it INVALID without CHILD_TO, and its
+       data REs leave as zeros with INVALID. No RTL change in this release.
+       Software can keep CFG_BTO below the time between two pilots where a
+       parent may lose a pilot's inverse (known issues, section 4).
+     - make test-tree_slot_held (a16_l4_c2); make test-che_paths reaches
+       NO_SLOT on one chip through a held downlink symbol.

@@ -234,10 +234,12 @@ the layer frames to the other chips of a tree. The generation depends on the
 gap g, in ``clk`` cycles from the cycle in which the root accepts the last
 beat of a pilot's last RE at ``ul_in`` to the cycle in which it accepts the
 symbol's first RE at ``dl_in``, as listed below. The rule holds for a pilot
-whose last RE is the last subcarrier of the active range. On a tree it holds
-when every chip takes the pilot's beats in the same cycles as the root
-(section 5.4). It does not depend on when the root's inverse comes back,
-because a bound symbol waits for weights that are still on their way.
+whose last RE is the last subcarrier of the active range. It does not depend
+on when the root's inverse comes back, because a bound symbol waits for
+weights that are still on their way. On a tree whose chips take their input
+up to s cycles after the root, within the skew of section 5.5, the first row
+becomes ``g >= s + 16``, so that the pilot has ended on every chip when the
+root binds the symbol. With s = 0 this is the rule of the table.
 
 =============  ================================================
 gap            generation of the symbol
@@ -246,6 +248,14 @@ g >= 16        the pilot's
 g < 16         the pilot's or the one before (either is
                correct)
 =============  ================================================
+
+Below ``s + 16`` on a skewed tree the root binds as the table gives. The
+other chips then precode the symbol with the generation that the root bound,
+or output its REs as zeros with NO_WEIGHTS, GEN_MISM or INVALID, never with
+the weights of another generation. A chip that has not started the pilot
+when the symbol's layer frames reach it does not yet hold the generation and
+gives GEN_MISM (``make test-tree_skew_bind``, a skew of 2,000 cycles and a
+gap of 30).
 
 The pilot supersedes the generation before, so a symbol bound to that
 generation is precoded with its weights only where the store still holds
@@ -432,9 +442,38 @@ A tree is started in the following order:
    The harness drives the beats of an RE to every chip in the same cycles. A
    child's partial must reach its parent within CFG_MTO cycles of the
    parent's own RE and its Gram frame within CFG_CTO cycles, or the RE or
-   bundle times out (section 5.1).
+   bundle times out (section 5.1). Section 5.5 gives the skew between the
+   chips' inputs that this allows.
 5. Send downlink layer symbols to the root only. Every chip drives the
    downlink output of its own antennas.
+
+5.5 Input skew
+--------------
+
+The chips of a tree need not take an RE's beats in the same cycles. A chip
+that takes its uplink input s cycles after its parent is served as on a tree
+without skew when
+
+``s <= min(CFG_CTO, CFG_MTO, 248 * c) - 250``, with ``c = max(4, NKR_BEATS)``,
+
+which is 742 cycles at the reset timeouts up to 64 antennas. The bound comes
+from three limits. The child's Gram frame of a bundle must reach the parent
+within CFG_CTO cycles of the parent's own sum, its partial of an RE within
+CFG_MTO cycles of the parent's own RE (section 5.1), and post treats its
+oldest RE as late once its alignment buffer holds 248 REs (architecture
+document, section 4.8), which at the legal rate is ``248 * c`` cycles of
+input. The allowance of 250 cycles covers one hop of 49 cycles with the
+framing of partials and Gram frames. On a tree of depth two the skews of the
+two hops add at the root, and a second hop needs a second allowance. A chip
+that takes its input earlier than its parent is not covered by the rule.
+
+The root's weights wait for the child's Gram frames, so they become ready up
+to s cycles later than on a tree without skew. CFG_BTO must cover that, and
+the 2 us weight deadline holds only without skew. The downlink bind gap under
+skew is given in section 4.6. ``make test-tree_skew_bind`` (a16_l4_c2, seed
+1) runs a skew of 742 cycles at the reset timeouts over a data burst of 288
+REs and 300 cycles with CFG_CTO and CFG_MTO at 550, with every output RE
+equal to the model. Trees of depth two were not run with skew.
 
 6. Registers
 ============
@@ -690,6 +729,22 @@ cost up to T cycles of input. Bundles of two or more PRBs do not queue, and
 where every bundle has two or more PRBs software can lower CFG_BTO to shorten
 that loss.
 
+Such a bundle keeps its weight-store slot until it times out, also when a
+newer pilot supersedes its generation, for example on a child whose parent
+was reset after the child took the pilot. A pilot that starts less than
+CFG_BTO after it can therefore find fewer free slots than it has bundles,
+out of the ``NKR_BUNDLES + 8`` slots of the store. Its bundles take the free
+slots in bundle order, and each bundle that finds none is refused. A refused
+bundle is invalid at once, raises NO_SLOT (and ``irq`` when enabled), counts
+in BUNDLE_BAD, and its data REs leave as zeros with INVALID. On a tree it
+goes up the tree as an invalid bundle, as a bundle that che closes invalid
+does, so the root answers it INVALID without waiting for CFG_CTO, raises no
+CHILD_TO and counts it in BUNDLE_BAD as well. The held bundles time out
+later, each at its own time, with BUNDLE_TO and a count in BUNDLE_BAD. ``make
+test-tree_slot_held`` reaches this on two chips.
+Two pilots can meet in this way even with one pilot a slot, for example on
+symbol 13 of one slot and symbol 0 of the next.
+
 6.8 Data symbol after the pilot
 -------------------------------
 
@@ -825,7 +880,11 @@ pilot table write during pilot traffic  the datapath lookup wins, the APB
                                         write completes later; a pilot RE
                                         uses the old or the new value,
                                         order free, so software writes the
-                                        table outside pilot symbols
+                                        table outside pilot symbols. A
+                                        pilot RE accepted after the write's
+                                        PREADY uses the new value, and one
+                                        accepted NKR_PIL_DONE_LAT cycles or
+                                        more before its setup phase the old
 schedule table write                    takes effect for symbols that start
                                         after the write completes
 PWR_SYM read while a symbol ends        the latched set is the old or the

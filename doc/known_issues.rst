@@ -91,6 +91,16 @@ wst:1:2)                                  is freed as soon as it turns valid, so
                                           within CFG_BTO and the model detects
                                           every RE (listed in
                                           ``dv/tests/known_failures.txt``)
+``che_sat`` (a16_l4_c1, seed 1)           with antennas 3 and 4 saturated by
+                                          30 dB in a pilot alone (K = 4, PRBs
+                                          40 to 47, P = 2), the EST_SAT
+                                          counter reads 1 where the model
+                                          clamps 2 complex estimates, and the
+                                          architecture document (section 3.2)
+                                          counts each clamped estimate. The
+                                          flags, SAT a counts and outputs
+                                          match (listed in
+                                          ``dv/tests/known_failures.txt``)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
@@ -186,10 +196,12 @@ are not fixed in this release.
   of the root, keeps its slot until the bundle timeout even when a newer
   pilot supersedes its generation, where it was freed at once before. A pilot
   that follows within CFG_BTO of such a pilot can therefore find fewer than
-  NKR_BUNDLES free slots, and its last bundles are marked invalid with
-  NO_SLOT. With one pilot a slot and CFG_BTO at most 65,535 cycles the next
-  pilot comes later than that, and ``make test-tree_reset_recover`` runs at
-  CFG_BTO 4,096 with 24 bundles, so no test reaches it.
+  NKR_BUNDLES free slots, and its last bundles are refused with NO_SLOT, as
+  the interface datasheet states (section 6.7). This needs no more than one
+  pilot a slot, for example pilots on symbol 13 and on symbol 0 of the next
+  slot. ``tree_slot_held`` reaches it on two chips, and a pilot of up to
+  NKR_BUNDLES bundles then loses the bundles beyond the free slots for that
+  slot.
 * The outputs ``cmac_*_next`` of nkr_gram_cmac and ``out_valid`` of
   nkr_inv_stage are driven through logic after their last register, but
   ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
@@ -208,14 +220,18 @@ are not fixed in this release.
   tree would remove it, which is a change to the SDC that synthesis shares.
 * The bind gap of the interface datasheet (section 4.6) is checked on one
   chip and on trees of two and four 16-antenna chips whose chips all take
-  the pilot's beats in the same cycles. A child that takes its pilot later
-  than the root is not covered. While cover_all_wait was written, a
-  downlink symbol taken about 30 cycles after the first pilot's last beat on
-  a16_l4_c2 was answered NO_WEIGHTS on every beat. ``dl_bind_gap`` did not
-  reproduce this on the present RTL with the range, bundle size, dropped
-  Gram frames and held outputs of that test (verification document, section
-  5.5). The downlink model binds a pilot at its last RE, so a test must keep
-  its downlink symbols 16 cycles or more behind a pilot.
+  the pilot's beats in the same cycles, and with input skew (section 5.5) on
+  two chips only. Trees of depth two are not run with skew. While
+  cover_all_wait was written, a downlink symbol taken about 30 cycles after
+  the first pilot's last beat on a16_l4_c2 was answered NO_WEIGHTS on every
+  beat. Neither ``dl_bind_gap`` (with the range, bundle size, dropped Gram
+  frames and held outputs of that test) nor ``tree_skew_bind`` (chip 1 up to
+  2,000 cycles behind the root, a probe 30 cycles after the root's last pilot
+  beat) reproduced it on the present RTL. Skew gave the pilot's beats, or
+  zeros with GEN_MISM on the late chip, never NO_WEIGHTS, so skew does not
+  explain it, and its cause is not known. The downlink model binds a pilot at
+  its last RE, so a test must keep its downlink symbols 16 cycles or more
+  (``s + 16`` on a skewed tree) behind a pilot.
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
 * Every cover point is reached and every unit meets the line and branch
@@ -228,7 +244,10 @@ are not fixed in this release.
   over its cores; unloaded they take 90 to 315 s of CPU time.
 * che's 16-antenna tests do not cover saturation, NO_SLOT or table access
   during traffic, and its path that drops a bundle for lack of a free context
-  is never exercised.
+  is never exercised. At the top level ``che_sat``, ``che_paths`` and
+  ``tree_slot_held`` reach saturation, NO_SLOT and table writes during a
+  pilot burst, but not a table write that meets the lookup of its own
+  entry, whose outcome is order free (interface datasheet, section 8).
 * mac drops ``mac_dat_ready`` whenever its 16-RE look-ahead buffer is full.
   This stalls the input only if the store does not grant weight loads in
   time, or for runs shorter than one load (framing-error fragments, backlogs

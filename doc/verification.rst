@@ -471,6 +471,39 @@ tree_stall_pilot    the root's downward line to chip 1 cut for 36,672 cycles fro
                     for A's weights; every data RE against the model, then a
                     clean slot (2-PRB bundles on seed 1, 1-PRB on seed 2,
                     a16_l4_c2); fails, listed in known_failures.txt
+tree_skew_bind      chip 1 takes every uplink beat later than the root: by
+                    2,000 cycles for the first pilot after the reset, with a
+                    downlink probe 30 cycles after the root's last pilot beat,
+                    far outside the skewed bind gap (what each chip gives is
+                    printed), by 742 cycles, the largest skew of the interface
+                    datasheet (section 5.5) at the reset timeouts, with a data
+                    burst of 288 REs and a probe at the skewed gap of 758
+                    cycles, and by 300 cycles with CFG_CTO and CFG_MTO at 550;
+                    every probe inside the gap and every beat of a downlink
+                    symbol over the range equal to the model on every chip,
+                    every uplink RE exact (a16_l4_c2)
+tree_slot_held      the root reset as chip 1 takes pilot A of 136 one-PRB
+                    bundles, so A's inverse never comes and A holds 136 of
+                    chip 1's 144 slots under CFG_BTO 30,000; pilot B of 16
+                    bundles a symbol period later gets 8 slots and its
+                    bundles 8 to 15 are refused (NO_SLOT and ``irq`` on chip 1,
+                    no CHILD_TO, BUNDLE_BAD on both chips, their data REs zeros
+                    with INVALID, the others exact), then A times out on chip
+                    1 (BUNDLE_TO, BUNDLE_BAD) and a slot is exact with every
+                    bundle valid on both chips (a16_l4_c2)
+che_paths           pilot table entries written during a pilot burst, ahead of
+                    it (used by that pilot) and behind it (used by the next
+                    pilot), every output equal to the model and every transfer
+                    within the transfer time; a pilot of 136 one-PRB bundles
+                    pinned by a held downlink symbol except bundle 0, whose
+                    REs fill the output FIFO, so the next pilot's bundles 9 to
+                    135 are refused (NO_SLOT, ``irq``, BUNDLE_BAD, data REs
+                    zeros with INVALID), the held symbol then exact
+                    (a16_l4_c1)
+che_sat             two antennas saturated in a pilot alone, IN_SAT in ERR and
+                    on no data RE, SAT a and the EST_SAT counter against the
+                    model, then a clean slot (a16_l4_c1); fails, listed in
+                    known_failures.txt
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)
