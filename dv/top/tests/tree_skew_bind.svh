@@ -1,15 +1,17 @@
 // ============================================================================
 // tree_skew_bind.svh  Downlink binding on a tree with input skew
 // ============================================================================
-// builds: a16_l4_c2
+// builds: a16_l4_c2 a16_l4_c4
 // seeds: 1
 
 `include "nkr_tb_tree.svh"
 
-// Chip 1 takes every uplink beat a fixed number of cycles after the root.
-// Slot 0 probes the first pilot after the core reset 30 cycles after its
-// last beat at the root, with chip 1 so far behind that the probe reaches it
-// before its own pilot starts. Slot 1 runs at the largest skew of the
+// Every chip but the root takes every uplink beat a fixed number of cycles
+// after the root, so on four chips the leaf under chip 1 has no skew behind
+// its own parent and a two-hop allowance behind the root. Slot 0 probes the
+// first pilot after the core reset 30 cycles after its last beat at the
+// root, with the other chips so far behind that the probe reaches them
+// before their own pilot starts. Slot 1 runs at the largest skew of the
 // interface datasheet (section 5.5) for the reset timeouts, over a range
 // long enough to fill the root's alignment buffer to that bound, and slot 2
 // at a smaller skew with CFG_CTO and CFG_MTO at the least values the rule
