@@ -465,8 +465,8 @@ the fix and the test or run that covers each.
        cycles (742 at the reset timeouts up to 64 antennas), and section
        4.6 makes the bind gap ``s + 16`` under a skew s, with what a chip
        gives below it. No RTL change.
-     - make test-tree_skew_bind (a16_l4_c2, skews of 2,000, 742 and 300
-       cycles). Trees of depth two are not run with skew.
+     - make test-tree_skew_bind (a16_l4_c2 with skews of 2,000, 742 and
+       300 cycles, a16_l4_c4 with 2,000, 492 and 300).
    * - C-19
      - A bundle whose inverse never comes keeps its weight-store slot until
        CFG_BTO. With the root reset as chip 1 of a16_l4_c2 takes pilot A of

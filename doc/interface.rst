@@ -463,17 +463,21 @@ CFG_MTO cycles of the parent's own RE (section 5.1), and post treats its
 oldest RE as late once its alignment buffer holds 248 REs (architecture
 document, section 4.8), which at the legal rate is ``248 * c`` cycles of
 input. The allowance of 250 cycles covers one hop of 49 cycles with the
-framing of partials and Gram frames. On a tree of depth two the skews of the
-two hops add at the root, and a second hop needs a second allowance. A chip
-that takes its input earlier than its parent is not covered by the rule.
+framing of partials and Gram frames. On a tree of depth two the rule is
+applied at the root to the skew of the deepest leaf behind the root, with
+500 cycles in place of 250, which is 492 cycles at the reset timeouts. A
+chip that takes its input earlier than its parent is not covered by the
+rule.
 
 The root's weights wait for the child's Gram frames, so they become ready up
 to s cycles later than on a tree without skew. CFG_BTO must cover that, and
 the 2 us weight deadline holds only without skew. The downlink bind gap under
-skew is given in section 4.6. ``make test-tree_skew_bind`` (a16_l4_c2, seed
-1) runs a skew of 742 cycles at the reset timeouts over a data burst of 288
-REs and 300 cycles with CFG_CTO and CFG_MTO at 550, with every output RE
-equal to the model. Trees of depth two were not run with skew.
+skew is given in section 4.6. ``make test-tree_skew_bind`` runs a skew of
+742 cycles on a16_l4_c2 and 492 on a16_l4_c4 at the reset timeouts over a
+data burst of 288 REs, and 300 cycles with CFG_CTO and CFG_MTO at 550 and
+800, with every output RE equal to the model. On a16_l4_c4 every chip but
+the root has the same skew, so the leaf under chip 1 has none behind its own
+parent.
 
 6. Registers
 ============

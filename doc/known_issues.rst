@@ -221,7 +221,8 @@ are not fixed in this release.
 * The bind gap of the interface datasheet (section 4.6) is checked on one
   chip and on trees of two and four 16-antenna chips whose chips all take
   the pilot's beats in the same cycles, and with input skew (section 5.5) on
-  two chips only. Trees of depth two are not run with skew. While
+  two and four chips, where on four every chip but the root has the same
+  skew. A leaf behind its own parent on a tree of depth two is not run. While
   cover_all_wait was written, a downlink symbol taken about 30 cycles after
   the first pilot's last beat on a16_l4_c2 was answered NO_WEIGHTS on every
   beat. Neither ``dl_bind_gap`` (with the range, bundle size, dropped Gram

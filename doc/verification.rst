@@ -471,17 +471,18 @@ tree_stall_pilot    the root's downward line to chip 1 cut for 36,672 cycles fro
                     for A's weights; every data RE against the model, then a
                     clean slot (2-PRB bundles on seed 1, 1-PRB on seed 2,
                     a16_l4_c2); fails, listed in known_failures.txt
-tree_skew_bind      chip 1 takes every uplink beat later than the root: by
-                    2,000 cycles for the first pilot after the reset, with a
-                    downlink probe 30 cycles after the root's last pilot beat,
-                    far outside the skewed bind gap (what each chip gives is
-                    printed), by 742 cycles, the largest skew of the interface
-                    datasheet (section 5.5) at the reset timeouts, with a data
-                    burst of 288 REs and a probe at the skewed gap of 758
-                    cycles, and by 300 cycles with CFG_CTO and CFG_MTO at 550;
-                    every probe inside the gap and every beat of a downlink
-                    symbol over the range equal to the model on every chip,
-                    every uplink RE exact (a16_l4_c2)
+tree_skew_bind      every chip but the root takes every uplink beat later than
+                    the root: by 2,000 cycles for the first pilot after the
+                    reset, with a downlink probe 30 cycles after the root's
+                    last pilot beat, far outside the skewed bind gap (what
+                    each chip gives is printed), by the largest skew of the
+                    interface datasheet (section 5.5) at the reset timeouts
+                    (742 cycles on two chips, 492 on four) with a data burst
+                    of 288 REs and a probe at the skewed gap, and by 300
+                    cycles with CFG_CTO and CFG_MTO at their least values for
+                    it; every probe inside the gap and every beat of a
+                    downlink symbol over the range equal to the model on every
+                    chip, every uplink RE exact (a16_l4_c2 and a16_l4_c4)
 tree_slot_held      the root reset as chip 1 takes pilot A of 136 one-PRB
                     bundles, so A's inverse never comes and A holds 136 of
                     chip 1's 144 slots under CFG_BTO 30,000; pilot B of 16
@@ -1374,3 +1375,8 @@ tree_stall_pilot came later still. They took 46 s (a16_l4_c2, coverage
 build), 80 s (a16_l4_c4), 31 s and 33 s (tree_stall_pilot, a16_l4_c2,
 coverage build) of CPU time through ``make test-<test>``, about three CPU
 minutes in all, and the one-chip runs of dl_bind_gap took 35 s and 41 s.
+The runs of tree_skew_bind, tree_slot_held, che_paths and che_sat came last.
+On a machine loaded about four times over its cores they took 47 s and 48 s
+(tree_skew_bind and tree_slot_held, a16_l4_c2 coverage build), 65 s
+(tree_skew_bind, a16_l4_c4), 33 s and 12 s (che_paths and che_sat, a16_l4_c1
+coverage build) of CPU time, about three and a half CPU minutes in all.
