@@ -477,7 +477,10 @@ skew is given in section 4.6. ``make test-tree_skew_bind`` runs a skew of
 data burst of 288 REs, and 300 cycles with CFG_CTO and CFG_MTO at 550 and
 800, with every output RE equal to the model. On a16_l4_c4 every chip but
 the root has the same skew, so the leaf under chip 1 has none behind its own
-parent.
+parent. Outside the rule, ``NKR_RUN_ARGS=+skew=1000 make
+test-tree_skew_bind`` on a16_l4_c2 sends the first REs of the burst out as
+zeros with MERGE_TO once the alignment buffer fills, and a skew of 850 cycles
+still passed.
 
 6. Registers
 ============
