@@ -471,6 +471,40 @@ tree_stall_pilot    the root's downward line to chip 1 cut for 36,672 cycles fro
                     for A's weights; every data RE against the model, then a
                     clean slot (2-PRB bundles on seed 1, 1-PRB on seed 2,
                     a16_l4_c2); fails, listed in known_failures.txt
+tree_skew_bind      every chip but the root takes every uplink beat later than
+                    the root: by 2,000 cycles for the first pilot after the
+                    reset, with a downlink probe 30 cycles after the root's
+                    last pilot beat, far outside the skewed bind gap (what
+                    each chip gives is printed), by the largest skew of the
+                    interface datasheet (section 5.5) at the reset timeouts
+                    (742 cycles on two chips, 492 on four) with a data burst
+                    of 288 REs and a probe at the skewed gap, and by 300
+                    cycles with CFG_CTO and CFG_MTO at their least values for
+                    it; every probe inside the gap and every beat of a
+                    downlink symbol over the range equal to the model on every
+                    chip, every uplink RE exact (a16_l4_c2 and a16_l4_c4)
+tree_slot_held      the root reset as chip 1 takes pilot A of 136 one-PRB
+                    bundles, so A's inverse never comes and A holds 136 of
+                    chip 1's 144 slots under CFG_BTO 30,000; pilot B of 16
+                    bundles a symbol period later gets 8 slots and its
+                    bundles 8 to 15 are refused (NO_SLOT and ``irq`` on chip 1,
+                    no CHILD_TO, BUNDLE_BAD on both chips, their data REs zeros
+                    with INVALID, the others exact), then A times out on chip
+                    1 (BUNDLE_TO, BUNDLE_BAD) and a slot is exact with every
+                    bundle valid on both chips (a16_l4_c2)
+che_paths           pilot table entries written during a pilot burst, ahead of
+                    it (used by that pilot) and behind it (used by the next
+                    pilot), every output equal to the model and every transfer
+                    within the transfer time; a pilot of 136 one-PRB bundles
+                    pinned by a held downlink symbol except bundle 0, whose
+                    REs fill the output FIFO, so the next pilot's bundles 9 to
+                    135 are refused (NO_SLOT, ``irq``, BUNDLE_BAD, data REs
+                    zeros with INVALID), the held symbol then exact
+                    (a16_l4_c1)
+che_sat             two antennas saturated in a pilot alone, IN_SAT in ERR and
+                    on no data RE, SAT a and the EST_SAT counter against the
+                    model, then a clean slot (a16_l4_c1); fails, listed in
+                    known_failures.txt
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)
@@ -1372,49 +1406,9 @@ builds and pair of frame_wrap runs ran side by side. Every top-level CI run
 that remains passed in the ``.ci/run`` above (tree_stall_pilot as its
 listed failure), and the two added runs passed.
 
-======================================================================  ===========
-change                                                                  saved (s)
-======================================================================  ===========
-a16_l4_c4 no longer built in CI, its build                              387
-its runs                                                                649
-tree_quad and tree_reset_recover added to a16_l8_c4                     -206
-tree_cut_gram/a16_l8_c4/1 (the long cut stays)                          175
-reconfig/a16_l4_c1/2, commit_overlap/a16_l4_c1/2 and /3                 184
-resets/a64_l16_c1/2 and /3, tree_pair/a64_l16_c2/1                      119
-cover_flush/a16_l4_c2/2, tree_crc/a16_l4_c2/1                           86
-dl_bind_gap, dl_bits, dl_bundle_change, dl_layer_change on a16_l4_c1/1  64
-unit builds mac/32x8, wgen/32x8 and inv/8                               173
-design at -O1 (28 s for a64_l16_c1, estimated for seven builds)         about 180
-total                                                                   about 1,810
-======================================================================  ===========
-
-With the coverage data of the ``.ci/run`` above, merged without the runs
-that left the coverage builds and with the two added runs, ``make
-coverage``'s summary met every floor: every cover point, and at least
-91.5 % of lines (mac) and 91.5 % of branches (seq) of each unit. Leaving
-out reconfig/a16_l4_c1/1 or dl_calib/a16_l4_c1/1 as well put seq's branches
-at 89.8 %, so both stay in CI. The mutants run against the last build of
-each unit, which is unchanged, so ``make mutants`` runs the same builds and
-seeds as before.
-
-From about 141 CPU minutes on this machine (the measured top level and the
-figures of commit 0f1abd5 for the rest), ``make ci`` is estimated at about
-111 CPU minutes, or 78 %. That is not the 55 % that two cores of the
-slower host need, which at this share would take about 110 minutes. The largest parts
-left are the seven top-level builds (about 36 minutes) and the runs of
-a64_l16_c1 and a16_l4_c2 (about 30). A figure of a two-core ``.ci/run``
-after these changes will be added separately.
-
-Further savings that were weighed and not made:
-
-* The full-size unit builds (mac/64x16, wgen/64x16, dl/64x16 and inv/16,
-  about 390 s) could move to the accept suite, since a64_l16_c1 runs these
-  units at full size, but no coverage build has 64 antennas, so their
-  widths would then be checked only by the top-level tests.
-* The testbench could choose the chips and layers in use at run time, so
-  that one coverage build of a16_l8_c4 also runs the tests of a16_l4_c2,
-  which would save a build and the second coverage run of each tree test.
-  This changes ``tb_top`` and is left for a later release.
-* Keeping the testbench's own lines out of coverage (``coverage_off`` on
-  ``dv/top``) saved 4 % of the a16_l4_c1 coverage build and nothing in a
-  dl_overlap run, so it was not kept.
+======================================================================  ====
+The runs of tree_skew_bind, tree_slot_held, che_paths and che_sat came last.
+On a machine loaded about four times over its cores they took 47 s and 48 s
+(tree_skew_bind and tree_slot_held, a16_l4_c2 coverage build), 65 s
+(tree_skew_bind, a16_l4_c4), 33 s and 12 s (che_paths and che_sat, a16_l4_c1
+coverage build) of CPU time, about three and a half CPU minutes in all.
