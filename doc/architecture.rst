@@ -98,7 +98,8 @@ constant table ``RECIP[n] = round(2^24 / n)`` for n = 1 to 84, the estimate is
 
 with F the estimate scale (1 to 6, set by the rule of the interface
 datasheet, section 6.2), so h has F fraction bits below the input LSB. Layers at or above K are zero. A clamped estimate sets EST_SAT for the
-bundle and counts.
+bundle, and the bundle counts once in the EST_SAT counter however many of its
+estimates were clamped.
 
 The residual energy of the bundle, in units of ``(1/4 LSB)^2``, is
 

@@ -669,8 +669,8 @@ n    name          counts
                    7 or 11
 3    BUNDLE_OK     bundles that became valid
 4    BUNDLE_BAD    bundles that became invalid
-5    EST_SAT       saturated estimates
-6    WEIGHT_SAT    saturated weights
+5    EST_SAT       bundles with a saturated estimate
+6    WEIGHT_SAT    bundles with a saturated weight
 7    STALE         stale child frames
 8    UL_OVF        dropped uplink output REs
 9    CRC           tree frames with CRC errors

@@ -91,16 +91,6 @@ wst:1:2)                                  is freed as soon as it turns valid, so
                                           within CFG_BTO and the model detects
                                           every RE (listed in
                                           ``dv/tests/known_failures.txt``)
-``che_sat`` (a16_l4_c1, seed 1)           with antennas 3 and 4 saturated by
-                                          30 dB in a pilot alone (K = 4, PRBs
-                                          40 to 47, P = 2), the EST_SAT
-                                          counter reads 1 where the model
-                                          clamps 2 complex estimates, and the
-                                          architecture document (section 3.2)
-                                          counts each clamped estimate. The
-                                          flags, SAT a counts and outputs
-                                          match (listed in
-                                          ``dv/tests/known_failures.txt``)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps

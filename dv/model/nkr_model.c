@@ -643,7 +643,7 @@ static void bundle_close(nkr_model_t *m, acc_t *acc)
   }
   if (est_sat) {
     m->err |= 1u << NKR_M_ERR_EST_SAT;
-    m->cnt[NKR_M_CNT_EST_SAT] += est_sat;
+    m->cnt[NKR_M_CNT_EST_SAT] += 1;
   }
 
   /* Gram */
@@ -709,7 +709,7 @@ static void bundle_close(nkr_model_t *m, acc_t *acc)
   }
   if (w_sat) {
     bflags |= 1u << NKR_M_BF_WEIGHT_SAT;
-    m->cnt[NKR_M_CNT_WEIGHT_SAT] += w_sat;
+    m->cnt[NKR_M_CNT_WEIGHT_SAT] += 1;
   }
   if (bflags & (1u << NKR_M_BF_WEIGHT_SAT)) m->err |= 1u << NKR_M_ERR_WEIGHT_SAT;
   b->bflags = bflags;

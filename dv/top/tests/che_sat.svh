@@ -7,9 +7,8 @@
 // Two antennas saturate by 30 dB in the pilot symbol alone. IN_SAT must be
 // set in ERR while no data RE carries the IN_SAT flag, the SAT a counts,
 // the EST_SAT counter and the estimate flags of the data REs must follow the
-// model, and a clean slot after it must be exact. A clamped estimate counts
-// once (architecture document, section 3.2), so EST_SAT counts the model's
-// clamped complex estimates of the bundle.
+// model, and a clean slot after it must be exact. EST_SAT counts a bundle
+// once however many of its estimates were clamped.
 
 localparam int CHE_SAT_ANT   = 3;
 localparam int CHE_SAT_COUNT = 2;
@@ -35,7 +34,7 @@ task automatic test_che_sat();
   env.run_next_slot(classes, 0, 1);
   env.drain();
   env.apb.rd(REG_ERR, v);
-  env.note($sformatf("saturated pilot: ERR %06x, SAT %0d %0d, clamped estimates %0d", v,
+  env.note($sformatf("saturated pilot: ERR %06x, SAT %0d %0d, EST_SAT bundles %0d", v,
                      CHE_SAT_ANT, nkr_dpi_model_reg(env.model, 'h800 + 4 * CHE_SAT_ANT),
                      longint'(nkr_dpi_model_figure(env.model, "cnt5"))));
   if (!v[ERR_IN_SAT]) env.fail($sformatf("ERR 0x%06x lacks IN_SAT after a saturated pilot", v));
