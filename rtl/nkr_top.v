@@ -141,6 +141,8 @@ module nkr_top #(
   wire [             NKR_GEN_W-1:0] ing_dat_gen;
   wire [            NKR_FLAG_W-1:0] ing_dat_flags;
   wire [            NKR_SNAP_W-1:0] ing_dat_snap;
+  wire                              ing_hold_add;
+  wire [             NKR_GEN_W-1:0] ing_hold_gen;
   wire [          NKR_ANTENNAS-1:0] ing_sat_inc;
   wire                              ing_pwr_valid;
   wire [             NKR_GEN_W-1:0] ing_pwr_tag;
@@ -443,7 +445,10 @@ module nkr_top #(
                                  dl_cnt | lnk_cnt;
 
   // Outputs that no unit takes yet
-  wire unused_outputs = ^{che_alloc_first, ld0_retire_slot, mac_re_gen, mac_re_bundle, lnk_state};
+  wire unused_outputs = ^{che_alloc_first, ld0_retire_slot, mac_re_bundle, lnk_state};
+
+  // An RE that leaves the array ends its part of the uplink hold
+  wire mac_hold_sub = mac_re_valid && !mac_re_flags[NKR_FL_NO_WEIGHTS];
 
   // Uplink input is ignored until software enables it
   wire ing_ul_valid = ul_in_tvalid && cfg_ul_en;
@@ -551,6 +556,8 @@ module nkr_top #(
       .ing_dat_gen         (ing_dat_gen),
       .ing_dat_flags       (ing_dat_flags),
       .ing_dat_snap        (ing_dat_snap),
+      .ing_hold_add        (ing_hold_add),
+      .ing_hold_gen        (ing_hold_gen),
       .ing_sat_inc         (ing_sat_inc),
       .ing_pwr_valid       (ing_pwr_valid),
       .ing_pwr_tag         (ing_pwr_tag),
@@ -694,6 +701,10 @@ module nkr_top #(
       .dl_pin_unpin_bundle  (dl_pin_unpin_bundle),
       .dl_pin_release_valid (dl_pin_release_valid),
       .dl_pin_release_ctx   (dl_pin_release_ctx),
+      .ing_hold_add         (ing_hold_add),
+      .ing_hold_gen         (ing_hold_gen),
+      .mac_hold_sub         (mac_hold_sub),
+      .mac_hold_gen         (mac_re_gen),
       .wst_rd_data          (wst_rd_data),
       .wst_err              (wst_err),
       .wst_cnt              (wst_cnt)

@@ -13,6 +13,7 @@ localparam NKR_WST_SPARE = 8;
 localparam NKR_WST_SLOTS = NKR_BUNDLES + NKR_WST_SPARE;
 localparam NKR_WST_SLOT_W = $clog2(NKR_WST_SLOTS);
 localparam NKR_WST_GENS = 4;  // live generation contexts
+localparam NKR_WST_HOLD_W = 8;  // queued data REs a generation
 localparam NKR_ENTRIES = NKR_LAYERS * (NKR_LAYERS + 1) / 2;
 localparam NKR_SUBCARRIERS = NKR_PRBS * 12;
 localparam NKR_ROW_W = NKR_LAYERS * 36;  // one antenna row of words

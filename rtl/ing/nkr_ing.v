@@ -48,6 +48,8 @@ module nkr_ing #(
     output [NKR_GEN_W-1:0] ing_dat_gen,
     output [NKR_FLAG_W-1:0] ing_dat_flags,
     output [NKR_SNAP_W-1:0] ing_dat_snap,
+    output reg ing_hold_add,
+    output reg [NKR_GEN_W-1:0] ing_hold_gen,
     // Status
     output reg [NKR_ANTENNAS-1:0] ing_sat_inc,
     output ing_pwr_valid,
@@ -350,6 +352,21 @@ module nkr_ing #(
     end
   end
 
+  // Uplink hold of the RE's generation, taken as the RE enters the FIFO
+  wire fif_taken_s7;
+  wire [NKR_FLAG_W-1:0] fif_flags_s7 = fif_side_s7[NKR_TAG_W+NKR_BUNDLE_W+NKR_GEN_W+:NKR_FLAG_W];
+  wire [NKR_GEN_W-1:0] fif_gen_s7 = fif_side_s7[NKR_TAG_W+NKR_BUNDLE_W+:NKR_GEN_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_hold_add <= 1'b0;
+      ing_hold_gen <= {NKR_GEN_W{1'b0}};
+    end else begin
+      ing_hold_add <= fif_taken_s7 && !fif_flags_s7[NKR_FL_NO_WEIGHTS];
+      ing_hold_gen <= fif_gen_s7;
+    end
+  end
+
   nkr_ing_fifo #(
       .NKR_ANTENNAS(NKR_ANTENNAS),
       .NKR_LAYERS  (NKR_LAYERS),
@@ -364,6 +381,7 @@ module nkr_ing #(
       .fif_last_s7   (fif_last_s7),
       .fif_side_s7   (fif_side_s7),
       .fif_drop_s8   (fif_drop_s8),
+      .fif_taken_s7  (fif_taken_s7),
       .ing_dat_valid (ing_dat_valid),
       .mac_dat_ready (mac_dat_ready),
       .ing_dat_data  (ing_dat_data),

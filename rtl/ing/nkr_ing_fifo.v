@@ -16,6 +16,7 @@ module nkr_ing_fifo #(
     input fif_last_s7,
     input [SIDE_W-1:0] fif_side_s7,
     output reg fif_drop_s8,
+    output fif_taken_s7,
     output ing_dat_valid,
     input mac_dat_ready,
     output [NKR_BEAT_W-1:0] ing_dat_data,
@@ -125,6 +126,7 @@ module nkr_ing_fifo #(
     end
   end
 
+  assign fif_taken_s7 = fif_side_wr;
   assign ing_dat_valid = fif_beat_rd_valid && fif_side_rd_valid;
   assign ing_dat_beat = fif_out_beat_q;
   assign ing_dat_last = fif_out_last;

@@ -93,6 +93,11 @@ module nkr_wst #(
     input [NKR_BUNDLE_W-1:0] dl_pin_unpin_bundle,
     input dl_pin_release_valid,
     input dl_pin_release_ctx,
+    // Uplink holds
+    input ing_hold_add,
+    input [NKR_GEN_W-1:0] ing_hold_gen,
+    input mac_hold_sub,
+    input [NKR_GEN_W-1:0] mac_hold_gen,
     // Read data of every client, errors and counters
     output [NKR_QUAD_W-1:0] wst_rd_data,
     output [NKR_ERR_W-1:0] wst_err,
@@ -175,6 +180,10 @@ module nkr_wst #(
       .dl_pin_unpin_bundle  (dl_pin_unpin_bundle),
       .dl_pin_release_valid (dl_pin_release_valid),
       .dl_pin_release_ctx   (dl_pin_release_ctx),
+      .ing_hold_add         (ing_hold_add),
+      .ing_hold_gen         (ing_hold_gen),
+      .mac_hold_sub         (mac_hold_sub),
+      .mac_hold_gen         (mac_hold_gen),
       .wst_err              (wst_err),
       .wst_cnt              (wst_cnt)
   );

@@ -62,6 +62,10 @@ module nkr_wst_ctl #(
     input [NKR_BUNDLE_W-1:0] dl_pin_unpin_bundle,
     input dl_pin_release_valid,
     input dl_pin_release_ctx,
+    input ing_hold_add,
+    input [NKR_GEN_W-1:0] ing_hold_gen,
+    input mac_hold_sub,
+    input [NKR_GEN_W-1:0] mac_hold_gen,
     output [NKR_ERR_W-1:0] wst_err,
     output [NKR_CNT_W-1:0] wst_cnt
 );
@@ -117,6 +121,10 @@ module nkr_wst_ctl #(
   reg                     wst_unpin_ctx_s1;
   reg                     wst_release_v_s1;
   reg                     wst_release_ctx_s1;
+  reg                     wst_hold_add_s1;
+  reg  [   NKR_GEN_W-1:0] wst_hold_add_gen_s1;
+  reg                     wst_hold_sub_s1;
+  reg  [   NKR_GEN_W-1:0] wst_hold_sub_gen_s1;
 
   // A che_done of a bundle that got no slot names no slot
   wire                    wst_done_named = che_done_valid && !che_done_flags[NKR_BF_NO_SLOT];
@@ -152,6 +160,10 @@ module nkr_wst_ctl #(
       wst_unpin_ctx_s1    <= 1'b0;
       wst_release_v_s1    <= 1'b0;
       wst_release_ctx_s1  <= 1'b0;
+      wst_hold_add_s1     <= 1'b0;
+      wst_hold_add_gen_s1 <= {NKR_GEN_W{1'b0}};
+      wst_hold_sub_s1     <= 1'b0;
+      wst_hold_sub_gen_s1 <= {NKR_GEN_W{1'b0}};
     end else begin
       wst_alloc_v_s1      <= che_alloc_valid;
       wst_alloc_gen_s1    <= che_alloc_gen;
@@ -182,6 +194,10 @@ module nkr_wst_ctl #(
       wst_unpin_ctx_s1    <= dl_pin_unpin_ctx;
       wst_release_v_s1    <= dl_pin_release_valid;
       wst_release_ctx_s1  <= dl_pin_release_ctx;
+      wst_hold_add_s1     <= ing_hold_add;
+      wst_hold_add_gen_s1 <= ing_hold_gen;
+      wst_hold_sub_s1     <= mac_hold_sub;
+      wst_hold_sub_gen_s1 <= mac_hold_gen;
     end
   end
 
@@ -248,6 +264,7 @@ module nkr_wst_ctl #(
   wire [              WST_PINS-1:0] wst_alloc_pin;
   wire [              WST_GENS-1:0] wst_ctx_live;
   wire [              WST_GENS-1:0] wst_ctx_superseded;
+  wire [              WST_GENS-1:0] wst_ctx_held;
   wire [    WST_GENS*NKR_GEN_W-1:0] wst_ctx_gen;
   wire [   WST_GENS*NKR_SNAP_W-1:0] wst_ctx_snap;
 
@@ -277,6 +294,7 @@ module nkr_wst_ctl #(
           .pin_set        ({wst_pin1_set[s], wst_pin0_set[s]}),
           .pin_clr        ({wst_pin1_clr[s], wst_pin0_clr[s]}),
           .ctx_superseded (wst_ctx_superseded),
+          .ctx_held       (wst_ctx_held),
           .slot_in_use    (wst_slot_in_use[s]),
           .slot_mapped    (wst_slot_mapped[s]),
           .slot_freeable  (wst_slot_freeable[s]),
@@ -304,6 +322,8 @@ module nkr_wst_ctl #(
   wire [WST_GENS-1:0] wst_ctx_has_slots;
   wire [WST_GENS-1:0] wst_ctx_pinned;
   wire [WST_GENS-1:0] wst_ctx_release;
+  wire [WST_GENS-1:0] wst_hold_add_hit;
+  wire [WST_GENS-1:0] wst_hold_sub_hit;
 
   // Context fields as arrays for indexed reads
   wire [NKR_GEN_W-1:0] wst_ctx_gen_arr[0:WST_GENS-1];
@@ -321,15 +341,20 @@ module nkr_wst_ctl #(
       assign wst_ld1_ctx_hit[c] = wst_ctx_live[c] && wst_gen == wst_ld1_gen_s1;
       assign wst_bind_ctx_hit[c] = wst_ctx_live[c] && !wst_ctx_release[c] &&
           wst_gen == wst_bind_gen_s1;
+      assign wst_hold_add_hit[c] = wst_hold_add_s1 && wst_ctx_live[c] &&
+          wst_gen == wst_hold_add_gen_s1;
+      assign wst_hold_sub_hit[c] = wst_hold_sub_s1 && wst_ctx_live[c] &&
+          wst_gen == wst_hold_sub_gen_s1;
 
       for (s = 0; s < WST_SLOTS; s = s + 1) begin : g_in_ctx
         assign wst_in_ctx[s] = wst_slot_ctx[s*WST_CTX_W+:WST_CTX_W] == CTX_ID;
       end
 
-      // A superseded context is released once it holds no slot and no pin
+      // A superseded context is released once it holds no slot, no pin and
+      // no uplink hold
       assign wst_ctx_has_slots[c] = |(wst_slot_in_use & wst_in_ctx);
       assign wst_ctx_release[c] = wst_ctx_live[c] && wst_ctx_superseded[c] &&
-          !wst_ctx_has_slots[c] && !wst_ctx_pinned[c];
+          !wst_ctx_has_slots[c] && !wst_ctx_pinned[c] && !wst_ctx_held[c];
     end
   endgenerate
 
@@ -687,6 +712,29 @@ module nkr_wst_ctl #(
       .bind_done_s2  (wst_bind_done_s2),
       .bind_ok_s2    (wst_bind_ok_s2),
       .bind_snap_s2  (wst_bind_snap_s2)
+  );
+
+  // ==========================================================================
+  // Uplink holds
+  // ==========================================================================
+  wire [WST_GENS-1:0] wst_create_hit =
+      {{(WST_GENS - 1) {1'b0}}, wst_alloc_new && wst_ctx_free_found} << wst_ctx_free;
+
+  nkr_wst_hold #(
+      .NKR_ANTENNAS(NKR_ANTENNAS),
+      .NKR_LAYERS  (NKR_LAYERS),
+      .NKR_PRBS    (NKR_PRBS)
+  ) u_hold (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_bundle_timeout(cfg_bundle_timeout),
+      .create_hit        (wst_create_hit),
+      .supersede_valid   (wst_alloc_new),
+      .ctx_live          (wst_ctx_live),
+      .ctx_superseded    (wst_ctx_superseded),
+      .add_hit           (wst_hold_add_hit),
+      .sub_hit           (wst_hold_sub_hit),
+      .ctx_held          (wst_ctx_held)
   );
 
   // ==========================================================================

@@ -26,6 +26,7 @@ module nkr_wst_slot #(
     input [WST_PINS-1:0] pin_set,
     input [WST_PINS-1:0] pin_clr,
     input [NKR_WST_GENS-1:0] ctx_superseded,
+    input [NKR_WST_GENS-1:0] ctx_held,
     output slot_in_use,
     output slot_mapped,
     output slot_freeable,
@@ -85,11 +86,13 @@ module nkr_wst_slot #(
   // estimates, wgen from its find to its metadata write. A bundle still in
   // progress also holds its slot, because no client holds it between gram's
   // take and wgen's find. This adds a hold only in the timeable states, so
-  // the bundle timeout ends it.
+  // the bundle timeout ends it. Data REs of the generation that are still
+  // queued hold every slot of it through the context's uplink hold.
   reg wst_che_hold_q;
   wire wst_freeable = wst_in_use && !wst_pending && ctx_superseded[wst_ctx_q] &&
       !wst_che_hold_q && !wst_gram_pend_q && !wst_wgen_hold_q &&
-      wst_readers_q == {WST_READER_W{1'b0}} && wst_pin_q == {WST_PINS{1'b0}};
+      wst_readers_q == {WST_READER_W{1'b0}} && wst_pin_q == {WST_PINS{1'b0}} &&
+      !ctx_held[wst_ctx_q];
 
   // --------------------------------------------------------------------------
   // Next state
