@@ -78,6 +78,12 @@ module nkr_wst_chk #(
     input logic dl_pin_release_ctx,
     input logic [31:0] wst_err,
     input logic [15:0] wst_cnt,
+    input logic [15:0] cfg_bundle_timeout,
+    input logic ing_hold_add,
+    input logic [18:0] ing_hold_gen,
+    input logic mac_hold_sub,
+    input logic [18:0] mac_hold_gen,
+    input logic [NKR_PRBS/2+7:0] slot_in_use,
     input logic [NKR_PRBS/2+7:0] slot_mapped,
     input logic [NKR_PRBS/2+7:0] slot_timeout,
     input logic bind_ok_s1
@@ -436,9 +442,73 @@ module nkr_wst_chk #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Uplink holds
+  // --------------------------------------------------------------------------
+  // Queued data REs are counted by generation as the store counts them. A
+  // generation is superseded by an allocation of another generation, and its
+  // hold is live until CFG_BTO cycles after that, less two cycles of slack.
+  int     hold_count [logic [18:0]];
+  longint hold_since [logic [18:0]];
+  logic   hold_newest_valid;
+  logic [18:0] hold_newest_gen;
+  longint now_cycle;
+  logic   hold_add_d1;
+  logic [18:0] hold_add_gen_d1;
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count.delete();
+      hold_since.delete();
+      hold_newest_valid <= 1'b0;
+      now_cycle         <= 0;
+      hold_add_d1       <= 1'b0;
+    end else begin
+      now_cycle       <= now_cycle + 1;
+      hold_add_d1     <= ing_hold_add;
+      hold_add_gen_d1 <= ing_hold_gen;
+      if (hold_add_d1) begin
+        if (!hold_count.exists(hold_add_gen_d1)) hold_count[hold_add_gen_d1] = 0;
+        hold_count[hold_add_gen_d1] = hold_count[hold_add_gen_d1] + 1;
+      end
+      if (mac_hold_sub && hold_count.exists(mac_hold_gen) && hold_count[mac_hold_gen] > 0) begin
+        hold_count[mac_hold_gen] = hold_count[mac_hold_gen] - 1;
+      end
+      if (che_alloc_valid && (!hold_newest_valid || che_alloc_gen != hold_newest_gen)) begin
+        foreach (hold_count[g]) begin
+          if (g != che_alloc_gen && !hold_since.exists(g)) hold_since[g] = now_cycle;
+        end
+        hold_newest_valid <= 1'b1;
+        hold_newest_gen   <= che_alloc_gen;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  function automatic bit hold_live(logic [18:0] gen);
+    if (!hold_count.exists(gen) || hold_count[gen] == 0) return 1'b0;
+    if (!hold_since.exists(gen)) return 1'b1;
+    return now_cycle - hold_since[gen] + 2 < longint'(cfg_bundle_timeout);
+  endfunction
+
+  // A slot that the store frees in this cycle
+  function automatic bit freed_while_owned();
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_in_use[s] && !slot_mapped[s] && slot_known[s] &&
+          (readers_of(s) != 0 || pinned(s) || hold_live(key_gen(slot_key[s]))))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ==========================================================================
   // Ownership
   // ==========================================================================
+  // No slot is freed while a reader, pin or hold of it is live
+  a_free_unowned :
+  assert property (@(posedge clk) disable iff (checks_off) !freed_while_owned());
+
   // A slot of a bundle between estimate and weight write stays mapped, held
   // or not, so that wgen's lookup still finds it
   a_progress_held :
@@ -770,6 +840,12 @@ bind nkr_wst nkr_wst_chk #(
     .dl_pin_release_ctx  (dl_pin_release_ctx),
     .wst_err             (wst_err),
     .wst_cnt             (wst_cnt),
+    .cfg_bundle_timeout  (cfg_bundle_timeout),
+    .ing_hold_add        (ing_hold_add),
+    .ing_hold_gen        (ing_hold_gen),
+    .mac_hold_sub        (mac_hold_sub),
+    .mac_hold_gen        (mac_hold_gen),
+    .slot_in_use         (u_ctl.wst_slot_in_use),
     .slot_mapped         (u_ctl.wst_slot_mapped),
     .slot_timeout        (u_ctl.wst_timeout_hit),
     .bind_ok_s1          (u_ctl.u_pin.wst_bind_ok)

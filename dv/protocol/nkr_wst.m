@@ -5,7 +5,9 @@
 -- Rule "cycle" is one core clock cycle of the weight store control: one
 -- slot-table operation, one row access and the release of every slot that
 -- nobody holds. The other rules are inputs that arrive between cycles. A
--- bundle is ROWS rows here.
+-- bundle is ROWS rows here. Uplink data REs wait in an input FIFO of QMAX
+-- REs, and each holds its generation from its entry until its load has
+-- retired or been refused.
 
 -- ============================================================================
 -- Sizes and options
@@ -20,6 +22,7 @@ const
   KEYS    : 4;
   LEGAL   : true;   -- inputs keep the legal timing
   PERIOD  : 3;      -- cycles between bundles of a pilot, 3 x ROWS
+  QMAX    : 1;      -- uplink REs queued in the input FIFO
 
   -- two layouts over PRBS PRBs, bundles of 2 PRBs and of 3 PRBs
   LAYOUTS : 2;
@@ -33,6 +36,7 @@ type
   key_t    : 0..KEYS-1;
   row_t    : 0..ROWS;
   layout_t : 0..LAYOUTS-1;
+  qcount_t : 0..QMAX;
   prb_t    : 0..PRBS;
 
   state_t  : enum { FREE, ESTIMATING, ESTIMATED, WAIT_D, VALID, INVALID };
@@ -91,6 +95,10 @@ var
   dl_key  : key_t;
   dl_next : bcount_t;
   dl_late : boolean;  -- checker only, bound after the generation was superseded
+  ulq_n   : qcount_t;
+  ulq     : array [1..QMAX] of tag_t;
+  hold    : array [gen_t] of qcount_t;
+  ul_fifo : boolean;  -- the uplink access serves the RE at the FIFO head
 
 -- ============================================================================
 -- Layouts
@@ -168,6 +176,13 @@ begin
   if find_key(k) != GENS then
     return true;
   endif;
+  for i := 1 to QMAX do
+    if i <= ulq_n then
+      if ulq[i].key = k then
+        return true;
+      endif;
+    endif;
+  endfor;
   for w : who_t do
     if acc[w].phase != IDLE & acc[w].key = k then
       return true;
@@ -209,8 +224,32 @@ begin
   endfor;
 end;
 
+-- The RE at the FIFO head leaves once its load has retired or been refused,
+-- and its hold goes with it.
+procedure ul_pop();
+var
+  g : 0..GENS;
+begin
+  g := find_key(ulq[1].key);
+  if g = GENS then
+    error "queued RE whose generation was released";
+  endif;
+  hold[g] := hold[g] - 1;
+  for i : 1..QMAX do
+    if i < QMAX then
+      ulq[i] := ulq[i + 1];
+    endif;
+  endfor;
+  undefine ulq[QMAX];
+  ulq_n := ulq_n - 1;
+  ul_fifo := false;
+end;
+
 procedure finish(w : who_t);
 begin
+  if w = UL & ul_fifo then
+    ul_pop();
+  endif;
   undefine acc[w];
   acc[w].phase := IDLE;
   acc[w].parked := false;
@@ -247,8 +286,10 @@ begin
     endif;
   endfor;
 
+  -- Under legal timing only queued data of a superseded generation can
+  -- leave too few free slots
   if !found then
-    if LEGAL then
+    if LEGAL & !(exists i : gen_t do gen[i].live & gen[i].sup & hold[i] > 0 endexists) then
       error "free list empty under legal timing";
     endif;
     gen[g].map[b].kind := NO_SLOT;
@@ -310,7 +351,7 @@ begin
     if slot[s].state != FREE then
       g := slot[s].g;
       b := slot[s].b;
-      if gen[g].sup & !accessed(s) & !pinned(g, b) then
+      if gen[g].sup & !accessed(s) & !pinned(g, b) & hold[g] = 0 then
         slot[s].state := FREE;
         undefine slot[s].g;
         undefine slot[s].b;
@@ -322,7 +363,7 @@ begin
   endfor;
 
   for i : gen_t do
-    if gen[i].live & gen[i].sup & !(dl_on & dl_g = i) then
+    if gen[i].live & gen[i].sup & !(dl_on & dl_g = i) & hold[i] = 0 then
       held := false;
       for j : bundle_t do
         if gen[i].map[j].kind = HELD then
@@ -365,6 +406,9 @@ begin
   endif;
   if w = DL & mismatch & !dl_late then
     error "bound downlink symbol refused a pinned bundle";
+  endif;
+  if w = UL & mismatch & ul_fifo then
+    error "queued uplink RE refused its held generation";
   endif;
   if w = DL then
     next_bundle();
@@ -533,6 +577,12 @@ begin
   undefine dl_key;
   undefine dl_next;
   undefine dl_late;
+  ulq_n := 0;
+  undefine ulq;
+  for g : gen_t do
+    hold[g] := 0;
+  endfor;
+  ul_fifo := false;
 end;
 
 -- ============================================================================
@@ -718,7 +768,9 @@ ruleset g : gen_t; b : bundle_t do
 endruleset;
 
 -- Keys that nothing refers to are interchangeable, so an uplink load of an
--- unknown key takes the lowest of them.
+-- unknown key takes the lowest of them. Under legal timing a load of a live
+-- generation comes from the FIFO, and this rule covers REs of a generation
+-- the store no longer holds.
 function lowest_unused(k : key_t) : boolean;
 begin
   if key_used(k) then
@@ -732,10 +784,35 @@ begin
   return true;
 end;
 
+-- A data RE of the newest completed generation enters the FIFO between
+-- pilot symbols, and the RE at the head asks for its weights.
+ruleset b : bundle_t do
+  rule "uplink RE enters the FIFO"
+    ulq_n < QMAX & newest() != GENS & !pilot & !gen[newest()].sup
+  ==>
+  begin
+    ulq_n := ulq_n + 1;
+    ulq[ulq_n].key := gen[newest()].key;
+    ulq[ulq_n].b := b;
+    hold[newest()] := hold[newest()] + 1;
+  end;
+endruleset;
+
+rule "queued uplink RE requests weights"
+  acc[UL].phase = IDLE & ulq_n > 0
+==>
+begin
+  acc[UL].phase := REQ;
+  acc[UL].key := ulq[1].key;
+  acc[UL].b := ulq[1].b;
+  undefine acc[UL].g;
+  ul_fifo := true;
+end;
+
 ruleset k : key_t; b : bundle_t do
   rule "uplink RE requests weights"
-    acc[UL].phase = IDLE & (key_used(k) | lowest_unused(k))
-    & (!LEGAL | find_key(k) = GENS | find_key(k) = newest())
+    acc[UL].phase = IDLE & ulq_n = 0 & (key_used(k) | lowest_unused(k))
+    & (!LEGAL | find_key(k) = GENS)
   ==>
   begin
     acc[UL].phase := REQ;
@@ -800,6 +877,11 @@ invariant "a held slot is tagged with its bundle"
     endforall
   endforall;
 
+invariant "a queued RE holds its generation"
+  forall i : 1..QMAX do
+    i <= ulq_n -> find_key(ulq[i].key) != GENS
+  endforall;
+
 invariant "no slot held twice"
   forall s : slot_t do
     slot[s].state != FREE ->
@@ -808,6 +890,6 @@ invariant "no slot held twice"
   endforall;
 
 liveness "every access and superseded generation drains"
-  !dl_on & !pilot
+  !dl_on & !pilot & ulq_n = 0
   & forall w : who_t do acc[w].phase = IDLE endforall
   & forall g : gen_t do !(gen[g].live & gen[g].sup) endforall;

@@ -143,6 +143,10 @@ module tb_wst #(
   logic [NKR_BUNDLE_W-1:0] dl_pin_unpin_bundle;
   logic dl_pin_release_valid;
   logic dl_pin_release_ctx;
+  logic ing_hold_add;
+  logic [NKR_GEN_W-1:0] ing_hold_gen;
+  logic mac_hold_sub;
+  logic [NKR_GEN_W-1:0] mac_hold_gen;
   logic [QUAD_W-1:0] wst_rd_data;
   logic [NKR_ERR_W-1:0] wst_err;
   logic [NKR_CNT_W-1:0] wst_cnt;
@@ -233,6 +237,10 @@ module tb_wst #(
       .dl_pin_unpin_bundle  (dl_pin_unpin_bundle),
       .dl_pin_release_valid (dl_pin_release_valid),
       .dl_pin_release_ctx   (dl_pin_release_ctx),
+      .ing_hold_add         (ing_hold_add),
+      .ing_hold_gen         (ing_hold_gen),
+      .mac_hold_sub         (mac_hold_sub),
+      .mac_hold_gen         (mac_hold_gen),
       .wst_rd_data          (wst_rd_data),
       .wst_err              (wst_err),
       .wst_cnt              (wst_cnt)
@@ -267,6 +275,8 @@ module tb_wst #(
     logic [43:0] snap;
     bit          alloc[BUNDLES];
     bit          failed[BUNDLES];
+    int          hold;
+    int          timer;
   } mctx_t;
 
   typedef struct {
@@ -298,6 +308,10 @@ module tb_wst #(
     int                unpin_bundle;
     bit                release_v;
     int                release_ctx;
+    bit                hold_add;
+    int                hold_add_gen;
+    bit                hold_sub;
+    int                hold_sub_gen;
   } minput_t;
 
   mslot_t               m_slot        [SLOTS];
@@ -355,10 +369,16 @@ module tb_wst #(
     return m_slot[s].state == S_ESTIMATED || m_slot[s].state == S_WAIT_D;
   endfunction
 
+  // Queued data REs hold a generation, for at most CFG_BTO cycles once it is
+  // superseded
+  function automatic bit held(int c);
+    return m_ctx[c].live && m_ctx[c].hold != 0 && (!m_ctx[c].superseded || m_ctx[c].timer != 0);
+  endfunction
+
   function automatic bit freeable(int s);
     return in_use(s) && !pending(s) && m_ctx[m_slot[s].ctx].superseded && !m_slot[s].che_hold &&
         !m_slot[s].gram_pend && !m_slot[s].wgen_hold && m_slot[s].readers == 0 &&
-        !m_slot[s].pin[0] && !m_slot[s].pin[1];
+        !m_slot[s].pin[0] && !m_slot[s].pin[1] && !held(m_slot[s].ctx);
   endfunction
 
   function automatic int ctx_of_gen(int gen);
@@ -392,6 +412,8 @@ module tb_wst #(
       m_ctx[c].superseded = 0;
       m_ctx[c].gen        = 0;
       m_ctx[c].snap       = '0;
+      m_ctx[c].hold       = 0;
+      m_ctx[c].timer      = 0;
       for (int b = 0; b < BUNDLES; b++) begin
         m_ctx[c].alloc[b]  = 0;
         m_ctx[c].failed[b] = 0;
@@ -520,7 +542,7 @@ module tb_wst #(
       bit pinned = 0;
       for (int s = 0; s < SLOTS; s++) if (in_use(s) && m_slot[s].ctx == c) has = 1;
       for (int p = 0; p < 2; p++) if (m_bound[p] && m_bound_ctx[p] == c) pinned = 1;
-      ctx_release[c] = m_ctx[c].live && m_ctx[c].superseded && !has && !pinned;
+      ctx_release[c] = m_ctx[c].live && m_ctx[c].superseded && !has && !pinned && !held(c);
     end
     for (int p = 0; p < 2; p++) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -740,11 +762,23 @@ module tb_wst #(
         m_ctx[c].superseded = 0;
         m_ctx[c].gen        = m_in.alloc_gen;
         m_ctx[c].snap       = m_in.alloc_snap;
+        m_ctx[c].hold       = 0;
+        m_ctx[c].timer      = 0;
         for (int b = 0; b < BUNDLES; b++) begin
           m_ctx[c].alloc[b]  = 0;
           m_ctx[c].failed[b] = 0;
         end
       end else begin
+        bit add = m_in.hold_add && m_ctx[c].live && m_ctx[c].gen == m_in.hold_add_gen &&
+            m_ctx[c].hold != 255;
+        bit sub = m_in.hold_sub && m_ctx[c].live && m_ctx[c].gen == m_in.hold_sub_gen &&
+            m_ctx[c].hold != 0;
+        m_ctx[c].hold += int'(add) - int'(sub);
+        if (alloc_new && m_ctx[c].live && !m_ctx[c].superseded) begin
+          m_ctx[c].timer = int'(cfg_bundle_timeout);
+        end else if (m_ctx[c].superseded && m_ctx[c].timer != 0) begin
+          m_ctx[c].timer--;
+        end
         if (ctx_release[c]) m_ctx[c].live = 0;
         if (alloc_new && m_ctx[c].live) m_ctx[c].superseded = 1;
       end
@@ -805,6 +839,10 @@ module tb_wst #(
     m_in.unpin_bundle = int'(dl_pin_unpin_bundle);
     m_in.release_v    = dl_pin_release_valid;
     m_in.release_ctx  = int'(dl_pin_release_ctx);
+    m_in.hold_add     = ing_hold_add;
+    m_in.hold_add_gen = int'(ing_hold_gen);
+    m_in.hold_sub     = mac_hold_sub;
+    m_in.hold_sub_gen = int'(mac_hold_gen);
     m_cycle++;
     unused_slot = 0;
   endtask
@@ -992,6 +1030,10 @@ module tb_wst #(
     dl_pin_unpin_bundle  = '0;
     dl_pin_release_valid = 0;
     dl_pin_release_ctx   = 0;
+    ing_hold_add         = 0;
+    ing_hold_gen         = '0;
+    mac_hold_sub         = 0;
+    mac_hold_gen         = '0;
   endtask
 
   // --------------------------------------------------------------------------
@@ -1311,6 +1353,49 @@ module tb_wst #(
     return n;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Hold that is never released
+  // --------------------------------------------------------------------------
+  // Two REs of a valid generation are queued when the next pilot supersedes
+  // it, and only one leaves the array. The bundle must stay loadable until
+  // CFG_BTO cycles after the supersession and be freed by then.
+  task automatic hold_expiry_step();
+    int gen;
+    int st;
+    int sl;
+    int t0;
+
+    gen_next++;
+    gen = gen_next;
+    che_pilot(gen, 0, 2, 40);
+    fork
+      gram_agent();
+      wgen_agent();
+      begin
+        drain(4000);
+        stop = 1;
+      end
+    join
+    stop = 0;
+    hold_add(gen, 2);
+    gen_next++;
+    t0 = m_cycle;
+    che_pilot(gen_next, 0, 1, 40);
+    hold_sub(gen, 1);
+    repeat (int'(cfg_bundle_timeout) / 2) tick();
+    ld_request(0, gen, 1, st, sl);
+    if (st != int'(NKR_LD_OK)) begin
+      error("hold expiry: held bundle freed early");
+    end else begin
+      ld_read_all(0, sl, 1);
+      ld_retire_one(0);
+    end
+    while (m_cycle - t0 < int'(cfg_bundle_timeout) + 40) tick();
+    ld_request(0, gen, 1, st, sl);
+    if (st != int'(NKR_LD_MISMATCH)) error("hold expiry: bundle held past CFG_BTO");
+    hold_sub(gen, 1);
+  endtask
+
   task automatic finish_test();
     if (errors == 0) $display("PASS tb_wst");
     else $display("FAIL tb_wst: %0d errors, first: %s", errors, first_error);
@@ -1327,14 +1412,34 @@ module tb_wst #(
     end while (status == int'(NKR_LD_WAIT) && tries < 400 && !stop);
   endtask
 
+  // Data REs entering the input FIFO and leaving the array
+  task automatic hold_add(input int gen, input int count);
+    for (int i = 0; i < count; i++) begin
+      ing_hold_add = 1;
+      ing_hold_gen = NKR_GEN_W'(gen);
+      tick();
+    end
+    ing_hold_add = 0;
+  endtask
+
+  task automatic hold_sub(input int gen, input int count);
+    for (int i = 0; i < count; i++) begin
+      mac_hold_sub = 1;
+      mac_hold_gen = NKR_GEN_W'(gen);
+      tick();
+    end
+    mac_hold_sub = 0;
+  endtask
+
   // --------------------------------------------------------------------------
   // Superseded while waiting for D
   // --------------------------------------------------------------------------
   // gram has taken three bundles and wgen has found none of them when the
-  // next pilot supersedes their generation. They have no reader and no pin.
-  // Data REs of the generation wait on ld0. Bundles 0 and 1 must get their
-  // weights, count in BUNDLE_OK and load. Bundle 2 never gets its inverse
-  // and must be freed at its timeout.
+  // next pilot supersedes their generation. They have no reader and no pin,
+  // but three data REs of the generation are queued and hold it. The REs
+  // wait on ld0. Bundles 0 and 1 must get their weights, count in BUNDLE_OK
+  // and load. Bundle 2 never gets its inverse and must be freed at its
+  // timeout once the REs have left the array.
   task automatic wait_d_step();
     int gen;
     int valid_before;
@@ -1357,6 +1462,7 @@ module tb_wst #(
     stop = 0;
     foreach (wgen_queue[i]) late_slot.push_back(wgen_queue[i].slot);
     void'(wgen_queue.pop_back());
+    hold_add(gen, 3);
 
     gen_next++;
     che_pilot(gen_next, 0, 1, 40);
@@ -1391,6 +1497,12 @@ module tb_wst #(
     if (wgen_bundles - found_before != 3) error("waiting for D: wgen did not find every bundle");
     if (n_valid - valid_before != 3) error("waiting for D: bundles not counted valid");
 
+    repeat (4) tick();
+    ld_request(0, gen, 0, wait_status, wait_slot);
+    if (wait_status != int'(NKR_LD_OK)) error("waiting for D: held bundle freed");
+    ld_read_all(0, wait_slot, 1);
+    ld_retire_one(0);
+    hold_sub(gen, 3);
     repeat (4) tick();
     ld_request(0, gen, 0, wait_status, wait_slot);
     if (wait_status != int'(NKR_LD_MISMATCH)) error("waiting for D: retired bundle not freed");
@@ -1447,13 +1559,18 @@ module tb_wst #(
     repeat (4) tick();
     rst_n = 1;
 
-    // A build of its own runs this step alone, because the store still frees
-    // such a bundle as soon as it is valid, and the other build checks the
-    // rest
-    if (WAIT_D_ONLY != 0) begin
-      wait_d_step();
-      finish_test();
-    end
+    // The first build runs the superseded-generation steps alone, and the
+    // other runs them before the rest
+    wait_d_step();
+    hold_expiry_step();
+    if (WAIT_D_ONLY != 0) finish_test();
+    reset_pulse();
+    n_status = '{0, 0, 0, 0};
+    n_alloc_fail = 0;
+    n_timeout = 0;
+    n_valid = 0;
+    n_freed = 0;
+    n_supersede = 0;
 
     // ------------------------------------------------------------------------
     // First cycle after reset: a load and an allocation at once
