@@ -373,7 +373,11 @@ store answers two cycles later with ``wst_ld<n>_done``,
 ``wst_ld<n>_status[2]`` (NKR_LD_*), ``wst_ld<n>_slot`` and
 ``wst_ld<n>_meta[NKR_META_W]``. With NKR_LD_OK the port is a registered reader
 of the slot until it pulses ``ld<n>_retire``. The downlink pin ports
-``dl_pin_*`` are described in section 5.
+``dl_pin_*`` are described in section 5. ing pulses ``ing_hold_add`` with
+``ing_hold_gen`` for every data RE that enters its input FIFO with a
+generation, and ``nkr_top`` drives ``mac_hold_sub`` with ``mac_hold_gen``
+from every such RE that leaves the array (``mac_re_valid``,
+``mac_re_gen``).
 
 4.5 gram
 --------
@@ -760,10 +764,19 @@ covers, so a bundle whose inverse never comes, after a lost Gram frame or a
 reset of a child or of the root, turns invalid within
 ``CFG_BTO + NKR_WST_SLOTS + 4`` cycles of its last pilot RE and is then freed. A
 generation is released only once it holds no slot, and a core reset clears the
-whole store. Note that a bundle of a superseded generation is freed as soon as
-it turns valid unless a load port or a downlink pin already holds it, so
-uplink REs of that generation that still wait in the input FIFO then leave as
-zeros with GEN_MISM (known issues, section 4).
+whole store.
+
+Queued uplink data hold their generation. Each context counts the data REs
+of its generation between the input FIFO and the array output, and while the
+count is not zero none of its slots is freed and the context is not
+released. The count is kept per RE rather than per symbol, because the store
+sees neither symbol boundaries nor the last RE of a symbol, and the array
+output comes after the RE's weight load has retired. Once the generation is
+superseded the hold ends after CFG_BTO cycles in any case, so a count that
+does not return to zero never keeps slots longer. A
+pilot that comes while the previous generation still holds its slots gets
+the spare slots first and NO_SLOT for bundles that find none (interface
+datasheet, section 6.9).
 
 6. Array sharing
 ================

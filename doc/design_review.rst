@@ -450,3 +450,81 @@ the fix and the test or run that covers each.
      - make gate-netlist; make gate-sim with gram and dl, ing and post,
        and seq, wst and wgen as gates (72 of 72 REs equal to the model);
        make gate-x with every unit but mac as gates.
+
+4. Review of the uplink hold
+============================
+
+The change that makes queued uplink data hold their generation in the weight
+store was worked through with the cases below, each on the slot table, the
+hold counts and the timeout, before the RTL was changed. The Murphi model of
+the store (``make model``, wst run) holds the input FIFO and the hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H-01
+     - On a tree the root's downward line to chip 1 stalls from pilot A's
+       first inverse frame, so chip 1's data REs of A wait at the head of
+       its input FIFO. Pilot B supersedes A, and each slot of A is freed as
+       soon as it turns valid, because uplink load ports register only on
+       an OK answer. A's data REs leave the root as zeros with INVALID
+       with legal input.
+     - high
+     - Every data RE adds to the hold of its generation as it enters the
+       input FIFO and leaves it as its output leaves the array. No slot of
+       a generation with a hold is freed, and the context is not released.
+     - make test-tree_stall_pilot (both seeds, every RE equal to the
+       model); wst unit test, wait_d_step with three queued REs;
+       a_free_unowned in nkr_wst_chk.
+   * - H-02
+     - A hold bound per data symbol and released at the symbol's last RE
+       needs the store to know the last RE of a symbol, which neither ing
+       nor mac marks, and a release at the next symbol's first RE comes
+       only after the next pilot, when the slots are needed.
+     - medium
+     - The hold counts REs, from the FIFO entry to the array output, so
+       it ends with the last queued RE and needs no new flag on the load
+       path.
+     - wst unit test (hold counts in the reference model of every cycle);
+       make test-generations, test-close_pilots, test-smoke.
+   * - H-03
+     - A count that never returns to zero, for example after an RE that
+       leaves the array without passing the FIFO count, keeps every slot
+       of its generation for ever, and later pilots run out of slots.
+     - high
+     - Once the generation is superseded its hold ends after CFG_BTO
+       cycles whatever the count. Under legal input the queued REs have
+       left long before, because every bundle of the generation is
+       resolved within CFG_BTO + NKR_WST_SLOTS + 4 cycles of its own last
+       pilot RE, at least 4,432 cycles before the next pilot.
+     - wst unit test, hold_expiry_step (a bundle loadable at CFG_BTO / 2
+       and freed at CFG_BTO + 40 cycles with one RE left in the count).
+   * - H-04
+     - Pilot B starts while A's queued REs hold all of A's slots. Over the
+       whole range B needs NKR_BUNDLES slots and finds 8, so B's later
+       bundles find no slot while the hold lasts.
+     - medium
+     - None in the store, because the old slots are still needed. The
+       datasheet states the outcome: NO_SLOT in ERR and ``irq``, the bundle
+       in BUNDLE_BAD, its data REs zeros with INVALID, no wait and no hang,
+       and later bundles take the slots that A frees. The model check of
+       ``free list empty under legal timing`` admits this case only while
+       a superseded generation holds slots through queued data.
+     - make test-tree_hold_slots (a16_l4_c2, 273 PRBs); make model (wst
+       run, and wst spare 1, which still finds case W3 without a hold).
+   * - H-05
+     - A hold add and an allocation of a new generation meet in one cycle,
+       or a hold add names a generation whose context is being created or
+       released.
+     - low
+     - An add or a remove counts only for a live context and is ignored
+       otherwise. Creation clears the count, and release needs an empty or
+       expired hold, so a released context never carries a count.
+     - wst unit test (the model applies the same rule each cycle); make
+       formal-ci (a_free_unowned, bounded).

@@ -196,8 +196,9 @@ Each set flag names a condition of the RE or of its bundle.
 bit  name         meaning
 ===  ===========  ==================================================
 0    NO_WEIGHTS   no pilot of the RE's slot started before its symbol
-1    INVALID      the bundle is invalid or timed out, or the pilot
-                  of its generation never opened it
+1    INVALID      the bundle is invalid or timed out, found no free
+                  weight-store slot (NO_SLOT), or the pilot of its
+                  generation never opened it
 2    GEN_MISM     the weight store no longer holds the generation
                   or the bundle
 3    FRAMING      short, long or out-of-order RE
@@ -771,6 +772,53 @@ reset value, 136 one-PRB bundles at 128 antennas lost 244 of the data
 symbol's 1,632 REs in this way (``NKR_RUN_ARGS=+data_sym=1 make
 test-bundles_1prb_full``, a128_l16_c1, seed 1). The block does not hang in
 either case, and the next pilot symbol starts a generation of its own.
+
+6.9 Superseded generations
+--------------------------
+
+A pilot supersedes the generation of the pilot before it when its first
+bundle is allocated. The weight store keeps every slot of a superseded
+generation while a data RE of that generation is queued. Each data RE that
+enters the input FIFO with a generation (every data RE without NO_WEIGHTS)
+adds one to the uplink hold of the generation, and its output leaving the
+array takes it off again, which is after its weight load has retired. While
+the hold is not empty, no slot of the generation is freed and the generation
+stays in the store, so a queued RE always finds its own bundle. From the
+supersession the hold lasts at most CFG_BTO cycles. After that, or once the
+hold is empty, a slot of the generation is freed as soon as its bundle is
+valid or invalid and it has no registered load and no downlink pin, as
+before. Under legal input the hold never reaches CFG_BTO, because the next
+pilot starts at least 4,432 cycles after the last pilot RE of the one before,
+every bundle of that generation is valid or timed out within CFG_BTO +
+NKR_WST_SLOTS + 4 cycles of its last pilot RE (section 6.7), and the queued
+REs then drain at line rate. A queued RE that outlives the hold is output as
+zeros with GEN_MISM.
+
+The store has ``NKR_WST_SLOTS = NKR_BUNDLES + 8`` slots. A pilot that starts
+while the previous generation holds its slots through queued data therefore
+finds at least 8 free slots, and more as that generation's bundles are freed.
+Its bundles are allocated in order as their first RE arrives, and a bundle
+that finds no free slot is handled as follows.
+
+* The bundle is invalid with NO_SLOT. It gets no estimates and no weights,
+  and it is not retried within the pilot.
+* NO_SLOT is set in ERR and raises ``irq`` when its IRQ_EN bit is set, and
+  the bundle is counted once in BUNDLE_BAD.
+* The data REs of the bundle are output as zeros with INVALID and counted in
+  UL_RE_FLAG. On a tree the root outputs them in the same way when any chip
+  found no slot for the bundle.
+* No RE waits for the bundle and nothing hangs. The allocation is answered
+  at once, and later bundles of the same pilot take the slots that the
+  previous generation frees in the meantime, so which bundles past the first
+  free slots fail depends on when the queued REs leave.
+* Every other RE, the data REs of the previous generation included, is
+  detected exactly. The next pilot finds every slot of the generation before
+  it free again once its data have left, so its bundles are all valid.
+
+Under legal input this case arises only on a tree whose downward line stalls
+long enough that a chip's data REs still wait for the previous generation's
+weights when the next pilot arrives (``make test-tree_hold_slots``,
+a16_l4_c2, 273 PRBs).
 
 7. Reset
 ========

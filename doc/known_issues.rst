@@ -74,23 +74,6 @@ setup of wgen at full size                -35 ps from the weight-store read data
                                           reason as mac, since the refreshed
                                           port list gives them the half-period
                                           budget (``make synth-wgen``)
-wst unit test, build 1 (wst:1:1 and       a bundle of a superseded generation
-wst:1:2)                                  is freed as soon as it turns valid, so
-                                          the uplink load that waits on it gets
-                                          MISMATCH (section 4)
-``tree_stall_pilot`` (a16_l4_c2, seeds    the root's downward line to chip 1 is
-1 and 2)                                  cut for 36,672 cycles from pilot A's
-                                          first inverse frame, so pilot B
-                                          arrives while chip 1 still waits for
-                                          every inverse frame of A. Chip 1 makes
-                                          A's bundles valid and frees each slot
-                                          at once, because B has superseded A,
-                                          and raises GEN_MISM, and every data RE
-                                          of A leaves the root as zeros with
-                                          INVALID, where the weights come well
-                                          within CFG_BTO and the model detects
-                                          every RE (listed in
-                                          ``dv/tests/known_failures.txt``)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
@@ -165,23 +148,22 @@ are not fixed in this release.
   one-way outage longer than NKR_LINK_DOWN_CYC would exceed it without a
   design fault, and the allowance of two queued bundles in wgen is an
   estimate (the longest run measured 93 cycles past the burst).
-* When a pilot follows the previous one within the weight latency, a bundle of
-  the superseded generation keeps its slot while it is in progress, so its
-  weights are written and BUNDLE_OK counts it. Once it is valid it is freed
-  at once unless a load port has registered on it or a downlink symbol pins
-  it, and uplink load ports do not register while they wait. Data REs of that
-  generation still in the input FIFO then leave as zeros with GEN_MISM, where
-  the reference model detects them. The store cannot tell from its own ports
-  whether such REs are queued, so a fix needs a hold from the uplink path,
-  bound at a data symbol's first RE and released after its last, like the
-  downlink pins. On one chip only symbols sent closer than their symbol
-  period reach it, which the input rules forbid (interface datasheet,
-  section 4.3), and ``close_pilots`` checks such input against what the
-  datasheet still requires (every RE exact or zeros with its flag), with the
-  figures of the verification document (section 5.4). The wst unit test
-  reaches it in its build with WAIT_D_ONLY set, a listed failure. On a tree
-  a stalled link reaches it with legal input, and ``tree_stall_pilot`` fails
-  on it (section 3).
+* The uplink hold keeps every slot of a generation while any data RE of it
+  is queued, not only the slots of the queued REs' bundles. A pilot that
+  comes while a chip's data still wait for the previous generation, which on
+  a tree a stalled downward line causes with legal input, finds only the 8
+  spare slots free, and its bundles past them that are allocated before the
+  queued REs leave are invalid with NO_SLOT (interface datasheet, section
+  6.9, ``make test-tree_hold_slots``). A hold per bundle would free more
+  slots but needs a count for every bundle. On one chip only symbols sent
+  closer than their symbol period reach the case, which the input rules
+  forbid.
+* The hold counts data REs from the input FIFO to the array output, so it
+  relies on every such RE leaving mac with the generation it entered with.
+  A count that does not return to zero is cut off CFG_BTO cycles after the
+  supersession, and a queued RE that outlives the hold leaves as zeros with
+  GEN_MISM. No top-level test leaves a count above zero, and the wst unit
+  test does so only at the store's ports (hold_expiry_step).
 * A bundle whose inverse never comes, for example on a child after a reset
   of the root, keeps its slot until the bundle timeout even when a newer
   pilot supersedes its generation, where it was freed at once before. A pilot

@@ -470,7 +470,13 @@ tree_stall_pilot    the root's downward line to chip 1 cut for 36,672 cycles fro
                     65,535, so that B supersedes A while chip 1 still waits
                     for A's weights; every data RE against the model, then a
                     clean slot (2-PRB bundles on seed 1, 1-PRB on seed 2,
-                    a16_l4_c2); fails, listed in known_failures.txt
+                    a16_l4_c2)
+tree_hold_slots     the same cut with pilots A and B over all 273 PRBs in 2-PRB
+                    bundles and two data REs in each of A's first 8 bundles,
+                    so that A's queued REs hold its slots when B starts; A's
+                    data exact, B's data exact or zeros with INVALID past the
+                    8 spare bundles, NO_SLOT in ERR, IRQ_STATUS and ``irq``,
+                    every bundle counted once, then a clean slot (a16_l4_c2)
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)

@@ -15,7 +15,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang --allow-use-before-declare -I . nkr_ram_sp.v nkr_ram_1r1w.v nkr_wst_prio.v nkr_wst_cam.v nkr_wst_slot.v nkr_wst_ctx.v nkr_wst_load.v nkr_wst_scan.v nkr_wst_pin.v nkr_wst_ctl.v nkr_wst_arb.v nkr_wst.v nkr_wst_fv.sv --top nkr_wst_fv
+read_slang --allow-use-before-declare -I . nkr_ram_sp.v nkr_ram_1r1w.v nkr_wst_prio.v nkr_wst_cam.v nkr_wst_slot.v nkr_wst_ctx.v nkr_wst_load.v nkr_wst_scan.v nkr_wst_pin.v nkr_wst_hold.v nkr_wst_ctl.v nkr_wst_arb.v nkr_wst.v nkr_wst_fv.sv --top nkr_wst_fv
 prep -top nkr_wst_fv
 
 [files]
@@ -30,6 +30,7 @@ prep -top nkr_wst_fv
 ../../rtl/wst/nkr_wst_load.v
 ../../rtl/wst/nkr_wst_scan.v
 ../../rtl/wst/nkr_wst_pin.v
+../../rtl/wst/nkr_wst_hold.v
 ../../rtl/wst/nkr_wst_ctl.v
 ../../rtl/wst/nkr_wst_arb.v
 ../../rtl/wst/nkr_wst.v

@@ -51,6 +51,10 @@ module nkr_wst_fv #(
     input logic [ 7:0] dl_pin_unpin_bundle,
     input logic        dl_pin_release_valid,
     input logic        dl_pin_release_ctx,
+    input logic        ing_hold_add,
+    input logic [18:0] ing_hold_gen,
+    input logic        mac_hold_sub,
+    input logic [18:0] mac_hold_gen,
     input logic [ 3:0] pick_slot,
     input logic [18:0] pick_gen
 );
@@ -177,6 +181,10 @@ module nkr_wst_fv #(
       .dl_pin_unpin_bundle  (dl_pin_unpin_bundle),
       .dl_pin_release_valid (dl_pin_release_valid),
       .dl_pin_release_ctx   (dl_pin_release_ctx),
+      .ing_hold_add         (ing_hold_add),
+      .ing_hold_gen         (ing_hold_gen),
+      .mac_hold_sub         (mac_hold_sub),
+      .mac_hold_gen         (mac_hold_gen),
       .wst_rd_data          (),
       .wst_err              (),
       .wst_cnt              ()
@@ -232,7 +240,8 @@ module nkr_wst_fv #(
   assume property (@(posedge clk) fv_gen_q < 19'd7);
   m_gen_ports :
   assume property (@(posedge clk) wgen_find_gen < 19'd8 && ld0_gen < 19'd8 && ld1_gen < 19'd8 &&
-      dl_pin_bind_gen < 19'd8 && pick_gen < 19'd8);
+      dl_pin_bind_gen < 19'd8 && pick_gen < 19'd8 && ing_hold_gen < 19'd8 &&
+      mac_hold_gen < 19'd8);
   m_bundles :
   assume property (@(posedge clk) che_alloc_bundle < 8'd4 && wgen_find_bundle < 8'd4 &&
       ld0_bundle < 8'd4 && ld1_bundle < 8'd4 && dl_pin_unpin_bundle < 8'd4);
@@ -419,6 +428,56 @@ module nkr_wst_fv #(
   assume property (@(posedge clk) !(che_done_valid &&
       !che_done_flags[NKR_BF_NO_SLOT] && SLOT_W'(che_done_slot) == fv_slot && !fv_che));
 
+  // --------------------------------------------------------------------------
+  // Uplink hold of the watched generation
+  // --------------------------------------------------------------------------
+  // Data REs of the watched generation enter only once its first allocation
+  // has been answered, as data follow their pilot. The count follows the
+  // store's one-cycle intake. The hold ends CFG_BTO cycles, as sampled at
+  // the supersession, after the store first takes an allocation of a newer
+  // generation.
+  logic        fv_alloc_v_d1;
+  logic        fv_pick_taken;
+  logic        fv_hold_add_d1;
+  logic        fv_hold_sub_d1;
+  logic [ 2:0] fv_hold_n;
+  logic        fv_hold_sup;
+  logic [15:0] fv_hold_timer;
+
+  m_hold_order :
+  assume property (@(posedge clk) !(ing_hold_add && ing_hold_gen == fv_pick_gen && !fv_gen_seen));
+
+  // Only the watched generation is held, which keeps the depth reachable
+  m_hold_watched :
+  assume property (@(posedge clk) ing_hold_gen == fv_pick_gen && mac_hold_gen == fv_pick_gen);
+  m_hold_range :
+  assume property (@(posedge clk) fv_hold_n != 3'd7);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fv_alloc_v_d1  <= 1'b0;
+      fv_pick_taken  <= 1'b0;
+      fv_hold_add_d1 <= 1'b0;
+      fv_hold_sub_d1 <= 1'b0;
+      fv_hold_n      <= 3'd0;
+      fv_hold_sup    <= 1'b0;
+      fv_hold_timer  <= 16'd0;
+    end else begin
+      fv_hold_add_d1 <= ing_hold_add && ing_hold_gen == fv_pick_gen;
+      fv_hold_sub_d1 <= mac_hold_sub && mac_hold_gen == fv_pick_gen;
+      fv_hold_n <= fv_hold_n + 3'(fv_hold_add_d1) - 3'(fv_hold_sub_d1 && fv_hold_n != 3'd0);
+      fv_alloc_v_d1 <= che_alloc_valid;
+      if (fv_alloc_v_d1 && fv_alloc_gen_d1 == fv_pick_gen) fv_pick_taken <= 1'b1;
+      if (fv_pick_taken && !fv_hold_sup && fv_alloc_v_d1 && fv_alloc_gen_d1 != fv_pick_gen) begin
+        fv_hold_sup   <= 1'b1;
+        fv_hold_timer <= cfg_bundle_timeout;
+      end else if (fv_hold_sup && fv_hold_timer != 16'd0) begin
+        fv_hold_timer <= fv_hold_timer - 16'd1;
+      end
+    end
+  end
+
+  wire fv_held = fv_hold_n != 3'd0 && (!fv_hold_sup || fv_hold_timer != 16'd0);
   wire fv_readers = readers(fv_slot) != 4'd0;
   wire fv_pinned = fv_known && ((fv_bound[0] && fv_gen == fv_pin_gen[0] && !fv_unpinned[0]) ||
       (fv_bound[1] && fv_gen == fv_pin_gen[1] && !fv_unpinned[1]));
@@ -432,6 +491,13 @@ module nkr_wst_fv #(
   assert property (@(posedge clk) !(fv_run && fv_alloc_hit && fv_readers));
   a_alloc_no_pin :
   assert property (@(posedge clk) !(fv_run && fv_alloc_hit && fv_pinned));
+
+  // No slot is freed while a reader, pin or hold of it is live
+  wire fv_freeing = u_dut.u_ctl.wst_slot_in_use[fv_slot] && !u_dut.u_ctl.wst_slot_mapped[fv_slot];
+
+  a_free_unowned :
+  assert property (@(posedge clk) !(fv_run && fv_freeing && (fv_readers || fv_pinned ||
+      (fv_known && fv_gen == fv_pick_gen && fv_held))));
 
   // A slot of a bundle in progress stays mapped
   a_progress_held :
