@@ -218,11 +218,16 @@ are not fixed in this release.
 * Weight generation costs 80 array cycles a bundle at 64 antennas, the same as
   inv's acceptance rate, because loading mu does not overlap the rows.
 * The weight-store proofs are bounded, at 16 cycles from reset (``make
-  formal``) and 14 (``make formal-ci``), with 10 slots, fewer than 8
-  generations, bundle numbers below 4 and timeouts below 8 cycles, so neither
-  reaches a bundle's whole life (written, read, superseded, freed). Each cycle
-  past 12 costs about five times the one before, and abc pdr proved one of
-  the nine properties of that time in 70 minutes and decided no other.
+  formal``) and 12 (``make formal-ci``), with 10 slots, fewer than 8
+  generations, bundle numbers below 4, timeouts below 8 cycles and a hold on
+  the watched generation only, so neither reaches a bundle's whole life
+  (written, read, superseded, freed). The CI bound was 14 cycles before the
+  uplink hold, whose inputs kept the 13th cycle unfinished after 6 minutes. The
+  induction of ``a_free_unowned`` and the reader ordering is undecided after
+  two attempts: k-induction at depth 10 failed its step at once without
+  helper invariants, and abc pdr proved two of the 11 properties in 20
+  minutes (``formal/wst/ind``, outside ``make formal``). ``make formal`` was
+  not run on the harness with the hold.
 * The link delivery proof (``formal/link/nkr_link_e2e.sby``, ``make
   formal``) is bounded at 89 cycles from reset with small sizes and timers,
   parity in place of the CRC and one flipped bit a unit. It covers the first

@@ -437,8 +437,9 @@ Both protocols are model-checked with Rumur (``make model``). The link model
 direction that may lose any unit and corrupt any frame, and either port may
 take a core reset at any point. The weight-store model
 (``dv/protocol/nkr_wst.m``) runs the slot table cycle by cycle with che, gram,
-wgen, one uplink load, one downlink symbol, pilots, inverse results and
-bundle timeouts as inputs.
+wgen, one uplink load, an input FIFO of one uplink data RE with the hold on
+its generation, one downlink symbol, pilots, inverse results and bundle
+timeouts as inputs.
 
 The runs and their results are given in the following table. Times are the
 wall time of each verifier in ``make model``, one core each, on the
@@ -452,8 +453,8 @@ link            resets, losses and corruption, 1 VC         169,295    249      
 link channels   losses, 2 VCs, 1 credit a VC, no reset      14,036     11        no error
 link rule 0     epoch register cleared by reset (plan)      5          0         case L1 found
 link rule 1     echo without quiet time                     52         0         case L2 found
-wst             legal timing, 2 spare slots, liveness       325,057    63        no error
-wst spare 1     legal timing with one spare slot            40,360     4         case W3 found
+wst             legal timing, 2 spare slots, liveness       1,130,737  217       no error
+wst spare 1     legal timing with one spare slot            61,801     8         case W3 found
 ==============  ==========================================  =========  ========  ===================
 
 The link run used 62 s of processor time. Generating and compiling the link
@@ -516,7 +517,8 @@ It checks the following:
 - a slot is never taken while an access is registered on it, and is released
   only without a registered access or a pin,
 - a downlink symbol bound before its generation was superseded is never
-  refused with the mismatch flag,
+  refused with the mismatch flag, and neither is an uplink RE queued in the
+  input FIFO, whose generation stays in the table while it is queued,
 - every row read carries the key and bundle the reader asked for,
 - a load is refused with the mismatch flag only when the rows are no longer
   held by the store or belong to a superseded generation, a load of a bundle
@@ -525,7 +527,9 @@ It checks the following:
 - map entries and slot tags agree, and no slot is held twice,
 - live generation keys are distinct,
 - che never finds the free list empty and the generation table never
-  overflows under the legal timing,
+  overflows under the legal timing, except that the free list may be empty
+  while a superseded generation holds slots through queued data (interface
+  datasheet, section 6.9), which 2 bundles and 2 spare slots never reach,
 - liveness (Rumur ``liveness``): from every state, a state is reachable in
   which every access has ended, no downlink symbol is bound and no superseded
   generation remains.
@@ -554,8 +558,11 @@ The weight-store model leaves out:
   with any timing explored 11 million states without finishing in five
   minutes, and this one was not run so),
 - a change of the active PRB range between generations,
-- more than one uplink load and one downlink symbol at a time, and uplink
-  loads of a superseded generation,
+- more than one uplink load, one queued uplink RE and one downlink symbol at
+  a time, and uplink loads of a superseded generation other than the queued
+  RE,
+- the CFG_BTO limit of the uplink hold, because under the legal timing the
+  queued RE leaves before it,
 - a downlink symbol that starts after a newer pilot has asked for its first
   slot, which the legal timing excludes,
 - bundles of more than one row, so a reader never meets a bundle that is

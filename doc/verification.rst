@@ -1266,20 +1266,31 @@ link/nkr_link          abc pdr, unbounded                        391 s
 link/nkr_link_e2e      abc bmc3, bounded, 89 cycles from reset   38 min loaded
 wst/nkr_wst            bounded, 16 cycles from reset             405 s
 ci/nkr_link_kind       k-induction at depth 8, unbounded         1 s
-ci/nkr_wst_bmc         bounded, 14 cycles from reset             373 s loaded
+ci/nkr_wst_bmc         bounded, 12 cycles from reset             see below
 =====================  ========================================  ===========
 
 The link proofs are described in the tree port document (section 12.7).
-ci/nkr_wst_bmc took 373 s on a machine loaded about 3.5 times over its
-cores and once ran past a 600 s limit, so its limit is 1,500 s. At 13 cycles
-it took 381 s (``make formal-ci``) on a machine loaded about six times over
-its cores, where the 14th cycle alone took over five minutes. The times
+Before the uplink hold, ci/nkr_wst_bmc ran to 14 cycles in 373 s on a machine
+loaded about 3.5 times over its cores, and its limit is 1,500 s. The hold
+adds two free generation inputs and a count and timer for each context. With
+them, the 13th cycle had not finished after 6 minutes on a machine loaded about
+four times over its cores, so the CI bound is 12 cycles. The harness holds
+only the watched generation (``m_hold_watched``). The times
 without a note were measured on an unloaded machine.
 Neither weight-store bound reaches the whole life of a bundle (allocated,
 written, read, superseded and released). Unbounded runs of the same harness
 by abc pdr, one at this size for 70 minutes and one with one spare slot
 instead of 8 for 50 minutes, each proved one of the 9 properties of that time
-(the harness now has 10) and decided no other before they were stopped, so no weight-store proof is unbounded.
+(the harness then had 9) and decided no other before they were stopped. With
+the hold, the harness has 11 properties, among them ``a_free_unowned`` (no
+slot is freed while a reader, pin or hold of it is live). Two attempts at an
+unbounded proof of it were made with the files of ``formal/wst/ind``, which
+``make formal`` does not run. k-induction at depth 10 with smtbmc and yices
+failed its induction step at once on ``a_progress_held``, because the
+harness has no helper invariants that tie its own tracking to the store's
+state. abc pdr proved two of the 11 properties in 20 minutes and then
+stopped at its limit. So no weight-store proof is unbounded (known issues,
+section 4).
 
 A bounded check of the link from reset at the design's timers would prove
 nothing, because a port stays quiet for 1,024 cycles after reset. The CI

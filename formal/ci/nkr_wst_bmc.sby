@@ -1,13 +1,13 @@
 # ============================================================================
 # nkr_wst_bmc.sby  Bounded CI proof of the weight-store reader ordering
 # ============================================================================
-# The harness and build of the full proof in ../wst, bounded at 14 cycles
-# from reset instead of 16. Each cycle past 12 costs about five times the one
+# The harness and build of the full proof in ../wst, bounded at 12 cycles
+# from reset instead of 16. Each cycle past 11 costs about five times the one
 # before, so the limit leaves room for a machine loaded by the rest of CI.
 
 [options]
 mode bmc
-depth 14
+depth 12
 timeout 1500
 multiclock off
 

@@ -88,6 +88,7 @@ task automatic test_tree_hold_slots();
   bit [31:0] bad[CHIPS];
   bit [31:0] ok[CHIPS];
   bit        irq_seen = 1'b0;
+  int        child = CHIPS - 1;
 
   tree_own_monitor = 1'b1;
   tree_start("tree_hold_slots", 900_000);
@@ -148,13 +149,13 @@ task automatic test_tree_hold_slots();
   nkr_dpi_gen_new_slot(env.gen);
   tree_symbol_key = slot << 4;
   for (int s = lo; s < hi; s++) begin
-    if (!irq_seen && u_harness.vchip[1].irq === 1'b1) irq_seen = 1'b1;
+    if (!irq_seen && u_harness.vchip[child].irq === 1'b1) irq_seen = 1'b1;
     tree_send_re(make_tag(s, sfn, slot, 0), 1'b1);
   end
   @(negedge u_harness.clk);
   tree_idle();
   while (u_harness.vchip[0].cycle - t0 < 5 * longint'(SYMBOL_PERIOD)) begin
-    if (!irq_seen && u_harness.vchip[1].irq === 1'b1) irq_seen = 1'b1;
+    if (!irq_seen && u_harness.vchip[child].irq === 1'b1) irq_seen = 1'b1;
     @(negedge u_harness.clk);
   end
   tree_symbol_key = (slot << 4) | 3;
@@ -181,10 +182,10 @@ task automatic test_tree_hold_slots();
       env.fail($sformatf("chip %0d counts %0d bundles, %0d were sent", c, ok[c] + bad[c],
                          2 * bundles));
   end
-  tree_expect_err(1, 1 << ERR_NO_SLOT, "pilot B found too few free slots");
-  if (bad[1] == 0) env.fail("chip 1 counts no bad bundle");
+  tree_expect_err(child, 1 << ERR_NO_SLOT, "pilot B found too few free slots");
+  if (bad[child] == 0) env.fail("chip 1 counts no bad bundle");
   if (!irq_seen) env.fail("chip 1 raised no interrupt for NO_SLOT");
-  tree_apb[1].rd(REG_IRQ_STATUS, v);
+  tree_apb[child].rd(REG_IRQ_STATUS, v);
   if (v[ERR_NO_SLOT] != 1'b1) env.fail("chip 1 IRQ_STATUS lacks NO_SLOT");
   if (hold_invalid == 0) env.fail("no RE of B's data symbol left as zeros with INVALID");
   if (hold_other != 0) env.fail($sformatf("%0d REs left as zeros with another flag", hold_other));
@@ -194,7 +195,7 @@ task automatic test_tree_hold_slots();
   if (hold_invalid > 0 && hold_low_bundle < HOLD_BUNDLES)
     env.fail($sformatf("bundle %0d of B has a spare slot but left INVALID", hold_low_bundle));
   $display("FIGURES tree_hold_slots: %0d bundles a pilot, line cut %0d cycles from cycle %0d of slot 0, %0d REs of B zeroed with INVALID from bundle %0d, BUNDLE_BAD %0d and %0d",
-           bundles, HOLD_CUT, hold_cut_at - t0, hold_invalid, hold_low_bundle, bad[0], bad[1]);
+           bundles, HOLD_CUT, hold_cut_at - t0, hold_invalid, hold_low_bundle, bad[0], bad[child]);
 
   // Slot 2 with the reset timeouts
   for (int c = 0; c < CHIPS; c++) begin
