@@ -1266,7 +1266,7 @@ link/nkr_link          abc pdr, unbounded                        391 s
 link/nkr_link_e2e      abc bmc3, bounded, 89 cycles from reset   38 min loaded
 wst/nkr_wst            bounded, 16 cycles from reset             405 s
 ci/nkr_link_kind       k-induction at depth 8, unbounded         1 s
-ci/nkr_wst_bmc         bounded, 12 cycles from reset             see below
+ci/nkr_wst_bmc         bounded, 12 cycles from reset             101 s loaded
 =====================  ========================================  ===========
 
 The link proofs are described in the tree port document (section 12.7).
