@@ -447,9 +447,11 @@ module nkr_wst_chk #(
   // --------------------------------------------------------------------------
   // Queued data REs are counted by generation as the store counts them. A
   // generation is superseded by an allocation of another generation, and its
-  // hold is live until CFG_BTO cycles after that, less two cycles of slack.
+  // hold is live until CFG_BTO cycles after that, as CFG_BTO stood then, less
+  // two cycles of slack.
   int     hold_count [logic [18:0]];
   longint hold_since [logic [18:0]];
+  longint hold_limit [logic [18:0]];
   logic   hold_newest_valid;
   logic [18:0] hold_newest_gen;
   longint now_cycle;
@@ -461,6 +463,7 @@ module nkr_wst_chk #(
     if (!rst_n) begin
       hold_count.delete();
       hold_since.delete();
+      hold_limit.delete();
       hold_newest_valid <= 1'b0;
       now_cycle         <= 0;
       hold_add_d1       <= 1'b0;
@@ -477,7 +480,10 @@ module nkr_wst_chk #(
       end
       if (che_alloc_valid && (!hold_newest_valid || che_alloc_gen != hold_newest_gen)) begin
         foreach (hold_count[g]) begin
-          if (g != che_alloc_gen && !hold_since.exists(g)) hold_since[g] = now_cycle;
+          if (g != che_alloc_gen && !hold_since.exists(g)) begin
+            hold_since[g] = now_cycle;
+            hold_limit[g] = longint'(cfg_bundle_timeout);
+          end
         end
         hold_newest_valid <= 1'b1;
         hold_newest_gen   <= che_alloc_gen;
@@ -489,7 +495,7 @@ module nkr_wst_chk #(
   function automatic bit hold_live(logic [18:0] gen);
     if (!hold_count.exists(gen) || hold_count[gen] == 0) return 1'b0;
     if (!hold_since.exists(gen)) return 1'b1;
-    return now_cycle - hold_since[gen] + 2 < longint'(cfg_bundle_timeout);
+    return now_cycle - hold_since[gen] + 2 < hold_limit[gen];
   endfunction
 
   // A slot that the store frees in this cycle
