@@ -516,8 +516,10 @@ the store (``make model``, wst run) holds the input FIFO and the hold.
        and later bundles take the slots that A frees. The model check of
        ``free list empty under legal timing`` admits this case only while
        a superseded generation holds slots through queued data.
-     - make test-tree_hold_slots (a16_l4_c2, 273 PRBs); make model (wst
-       run, and wst spare 1, which still finds case W3 without a hold).
+     - make test-tree_hold_slots (a16_l4_c2, 273 PRBs), written but
+       failing before pilot B on the inv checker's stall bound (known
+       issues, section 3); make model (wst run, and wst spare 1, which
+       still finds case W3 without a hold).
    * - H-05
      - A hold add and an allocation of a new generation meet in one cycle,
        or a hold add names a generation whose context is being created or

@@ -817,8 +817,7 @@ that finds no free slot is handled as follows.
 
 Under legal input this case arises only on a tree whose downward line stalls
 long enough that a chip's data REs still wait for the previous generation's
-weights when the next pilot arrives (``make test-tree_hold_slots``,
-a16_l4_c2, 273 PRBs).
+weights when the next pilot arrives.
 
 7. Reset
 ========

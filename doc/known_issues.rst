@@ -74,6 +74,17 @@ setup of wgen at full size                -35 ps from the weight-store read data
                                           reason as mac, since the refreshed
                                           port list gives them the half-period
                                           budget (``make synth-wgen``)
+``tree_hold_slots`` (a16_l4_c2, seed 1)   the root's down line to chip 1 is cut
+                                          for 36,672 cycles as in
+                                          ``tree_stall_pilot``, but over 273
+                                          PRBs the 136 inverse frames of pilot
+                                          A fill the port's replay window, so
+                                          the root's inverse output stays held
+                                          past the 18,545-cycle bound of the
+                                          inv checker's ``a_stall_ends`` about
+                                          20,000 cycles after A's first pilot
+                                          RE, before pilot B starts (listed in
+                                          ``dv/tests/known_failures.txt``)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
@@ -146,15 +157,19 @@ are not fixed in this release.
   cycles at 16 layers) is derived from a full data burst, two queued bundles,
   one inverse packet and one outage of a link's down line with its replay. A
   one-way outage longer than NKR_LINK_DOWN_CYC would exceed it without a
-  design fault, and the allowance of two queued bundles in wgen is an
-  estimate (the longest run measured 93 cycles past the burst).
+  design fault once the port's replay window is full, as in
+  ``tree_hold_slots`` (section 3), and the allowance of two queued bundles
+  in wgen is an estimate (the longest run measured 93 cycles past the
+  burst).
 * The uplink hold keeps every slot of a generation while any data RE of it
   is queued, not only the slots of the queued REs' bundles. A pilot that
   comes while a chip's data still wait for the previous generation, which on
   a tree a stalled downward line causes with legal input, finds only the 8
   spare slots free, and its bundles past them that are allocated before the
   queued REs leave are invalid with NO_SLOT (interface datasheet, section
-  6.9, ``make test-tree_hold_slots``). A hold per bundle would free more
+  6.9). ``tree_hold_slots`` is written for this case but stops earlier on
+  the inv checker (section 3), so the outcome is not yet checked at the top
+  level. A hold per bundle would free more
   slots but needs a count for every bundle. On one chip only symbols sent
   closer than their symbol period reach the case, which the input rules
   forbid.

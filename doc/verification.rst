@@ -476,7 +476,8 @@ tree_hold_slots     the same cut with pilots A and B over all 273 PRBs in 2-PRB
                     so that A's queued REs hold its slots when B starts; A's
                     data exact, B's data exact or zeros with INVALID past the
                     8 spare bundles, NO_SLOT in ERR, IRQ_STATUS and ``irq``,
-                    every bundle counted once, then a clean slot (a16_l4_c2)
+                    every bundle counted once, then a clean slot (a16_l4_c2);
+                    fails, listed in known_failures.txt
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)
@@ -811,24 +812,21 @@ tree_stale_epoch the parent dropped the kept detector frame for its old
 source epoch and the leaf dropped the kept inverse frame for its old
 destination epoch, with no CRC error.
 
-tree_stall_pilot fails on both of its seeds (``make test-tree_stall_pilot``,
-a16_l4_c2) and is listed in ``dv/tests/known_failures.txt``. The cut started
-332 cycles after the first beat of pilot A on seed 1 (284 on seed 2) and
-ended about 1,900 cycles after pilot B started. The root's port to chip 1
-took every inverse frame of A before its window filled, so every bundle of A
-was valid on the root and none on chip 1 when B started. Chip 1 kept A's
-slots while their inverse frames were on the line and made every bundle of A
-valid (its weight-ready monitor counted 12 of 12 on seed 1 and 24 of 24 on
-seed 2, the last 37,276 cycles after the pilot), but it freed each slot as
-soon as it turned valid, because B had superseded A and no load port held
-it, and raised GEN_MISM. Its partials of A's data REs
-carried GEN_MISM, so all 8 of them (16 on seed 2) left the root as zeros
-with INVALID after about 17,700 cycles, where the model detects them, and
-UL_RE_FLAG counted them. The inverse frames of B followed those of A on the
-line, and B's bundles were ready on chip 1 at most 2,199 cycles after their
-last pilot beat (2,314 on seed 2), about 37,300 cycles after A's last pilot
-beat and well inside CFG_BTO. Every RE of B's data symbol and of the clean
-slot was exact.
+tree_stall_pilot passes on both of its seeds (``make test-tree_stall_pilot``,
+a16_l4_c2, run on the coverage build of the uplink hold). Before the hold it
+failed: chip 1 made every bundle of A valid while B had already superseded
+A, freed each slot at once because no load port held it, and all 8 data REs
+of A (16 on seed 2) left the root as zeros with INVALID where the model
+detects them. With the hold, A's queued data REs keep A's slots on chip 1
+until their outputs leave the array, and every RE of A's data symbol, of B's
+data symbol and of the clean slot was exact.
+
+tree_hold_slots fails (seed 1, a16_l4_c2) before pilot B starts. Over 273
+PRBs the 136 inverse frames of A fill the root's replay window to chip 1
+during the cut, and the root's inverse output stays held past the
+18,545-cycle bound of the inv checker's ``a_stall_ends``. The outcome of
+pilot B with too few free slots is therefore not checked at the top level
+in this release (known issues, section 3).
 
 The two-chip 128-antenna tree and the 128-antenna chip gave the same uplink
 digest (7cd86aeede4aa3bd in tree_identity) and every downlink beat of both
