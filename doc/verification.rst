@@ -659,15 +659,14 @@ count without the unused cover codes would be 0.5 to 1.4 dB high. The longest
 APB transfer out of reset was 100.1 ns, inside the bound of section 6.6 of the
 interface datasheet at every ``pclk``.
 
-close_pilots passed on both seeds (``make test-close_pilots``, a64_l16_c1,
-16 s of CPU time a run). Pilot B started before every bundle of pilot A was
-valid in 9 of the 14 trials of seed 1 and in all 14 of seed 2, where A's
-eight 1-PRB bundles queue. The store dropped 12 of A's 56 bundles on seed 1
-and 38 of 112 on seed 2, and BUNDLE_OK counted none of them. Of the data REs
-between the pilots, 46 of 112 and 126 of 224 left as zeros with GEN_MISM and
-the others were exact. Every data RE of B and of the legal slot was exact,
-and no RE was lost or added. Seeds 3 and 4, run outside make on the same
-build, gave 10 and 41 bundles dropped and also passed.
+close_pilots passed on both seeds (``make test-close_pilots``, a64_l16_c1).
+Pilot B started before every bundle of pilot A was valid in 9 of the 14
+trials of seed 1 and in all 14 of seed 2, where A's eight 1-PRB bundles
+queue. With the uplink hold, every bundle of A became valid, and every data
+RE between the pilots (112 on seed 1, 224 on seed 2), every data RE of B and
+of the legal slot was exact, with no RE lost or added. Before the hold the
+store freed 12 of A's 56 bundles on seed 1 and 38 of 112 on seed 2, and 46
+and 126 of the REs between the pilots left as zeros with GEN_MISM.
 
 5.5 Downlink results
 --------------------
