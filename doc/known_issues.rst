@@ -84,7 +84,11 @@ setup of wgen at full size                -35 ps from the weight-store read data
                                           inv checker's ``a_stall_ends`` about
                                           20,000 cycles after A's first pilot
                                           RE, before pilot B starts (listed in
-                                          ``dv/tests/known_failures.txt``)
+                                          ``dv/tests/known_failures.txt``).
+                                          A run with assertions off showed 18
+                                          bundles of B with NO_SLOT on each
+                                          chip (verification document,
+                                          section 5.6)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
@@ -168,8 +172,8 @@ are not fixed in this release.
   spare slots free, and its bundles past them that are allocated before the
   queued REs leave are invalid with NO_SLOT (interface datasheet, section
   6.9). ``tree_hold_slots`` is written for this case but stops earlier on
-  the inv checker (section 3), so the outcome is not yet checked at the top
-  level. A hold per bundle would free more
+  the inv checker (section 3), so the outcome is checked at the top level
+  only by one run with assertions off. A hold per bundle would free more
   slots but needs a count for every bundle. On one chip only symbols sent
   closer than their symbol period reach the case, which the input rules
   forbid.

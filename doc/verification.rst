@@ -823,9 +823,16 @@ data symbol and of the clean slot was exact.
 tree_hold_slots fails (seed 1, a16_l4_c2) before pilot B starts. Over 273
 PRBs the 136 inverse frames of A fill the root's replay window to chip 1
 during the cut, and the root's inverse output stays held past the
-18,545-cycle bound of the inv checker's ``a_stall_ends``. The outcome of
-pilot B with too few free slots is therefore not checked at the top level
-in this release (known issues, section 3).
+18,545-cycle bound of the inv checker's ``a_stall_ends``. The same binary
+was run once outside make with ``+verilator+noassert`` (66 s of CPU time).
+In that run each chip counted 254 bundles in BUNDLE_OK and 18 in BUNDLE_BAD,
+so 18 bundles of B found no free slot, 432 data REs of B (18 bundles of 24)
+left the root as zeros with a fault flag, and every other RE, A's data and
+the clean slot (-90.3 dB) included, was equal to the model. Chip 1 showed
+NO_SLOT in ERR and IRQ_STATUS and raised ``irq``, and neither chip set
+GEN_MISM, FIFO_OVF or MERGE_TO. The test's own
+count of INVALID REs read zero in that run, because it took only the RE with
+TLAST. That check is corrected in the test, which was not run again.
 
 The two-chip 128-antenna tree and the 128-antenna chip gave the same uplink
 digest (7cd86aeede4aa3bd in tree_identity) and every downlink beat of both

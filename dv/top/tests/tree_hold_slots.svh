@@ -58,7 +58,6 @@ end
 always @(posedge u_harness.clk) begin
   if (tree_counting && u_harness.vchip[0].rst_n === 1'b1 &&
       u_harness.vchip[0].ul_out_tvalid === 1'b1 && u_harness.vchip[0].ul_out_tready === 1'b1 &&
-      u_harness.vchip[0].ul_out_tlast === 1'b1 &&
       (u_harness.vchip[0].ul_out_tuser[51:36] & TREE_FAULT_FLAGS) != 0) begin
     if (hold_in_b && u_harness.vchip[0].ul_out_tuser[36+FL_INVALID] &&
         (u_harness.vchip[0].ul_out_tuser[51:36] & ~(16'(1) << FL_INVALID) & TREE_FAULT_FLAGS) == 0)
