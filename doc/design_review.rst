@@ -518,8 +518,10 @@ the store (``make model``, wst run) holds the input FIFO and the hold.
        a superseded generation holds slots through queued data.
      - make test-tree_hold_slots (a16_l4_c2, 273 PRBs), written but
        failing before pilot B on the inv checker's stall bound (known
-       issues, section 3); make model (wst run, and wst spare 1, which
-       still finds case W3 without a hold).
+       issues, section 3), and one run of it with assertions off (18
+       bundles NO_SLOT on each chip, 432 REs zeroed, every other RE
+       exact); make model (wst run, and wst spare 1, which still finds
+       case W3 without a hold).
    * - H-05
      - A hold add and an allocation of a new generation meet in one cycle,
        or a hold add names a generation whose context is being created or
