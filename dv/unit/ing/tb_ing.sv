@@ -84,6 +84,8 @@ module ing_bench #(
   logic [       NKR_GEN_W-1:0] ing_dat_gen;
   logic [      NKR_FLAG_W-1:0] ing_dat_flags;
   logic [      NKR_SNAP_W-1:0] ing_dat_snap;
+  logic                        ing_hold_add;
+  logic [       NKR_GEN_W-1:0] ing_hold_gen;
   logic [    NKR_ANTENNAS-1:0] ing_sat_inc;
   logic                        ing_pwr_valid;
   logic [       NKR_GEN_W-1:0] ing_pwr_tag;
@@ -134,6 +136,8 @@ module ing_bench #(
       .ing_dat_gen         (ing_dat_gen),
       .ing_dat_flags       (ing_dat_flags),
       .ing_dat_snap        (ing_dat_snap),
+      .ing_hold_add        (ing_hold_add),
+      .ing_hold_gen        (ing_hold_gen),
       .ing_sat_inc         (ing_sat_inc),
       .ing_pwr_valid       (ing_pwr_valid),
       .ing_pwr_tag         (ing_pwr_tag),
@@ -543,6 +547,26 @@ module ing_bench #(
   bit allow_drops;
   int overflow_seen;
   ing_re dat_current;
+
+  // Every data RE with a generation is announced once to the weight store,
+  // in FIFO order and with its generation
+  logic [NKR_GEN_W-1:0] hold_gens[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_gens.delete();
+    end else begin
+      if (ing_hold_add) hold_gens.push_back(ing_hold_gen);
+      if (ing_dat_valid && mac_dat_ready && ing_dat_beat == '0 &&
+          !ing_dat_flags[NKR_FL_NO_WEIGHTS]) begin
+        if (hold_gens.size() == 0) begin
+          error($sformatf("data RE %h left the FIFO without a hold", ing_dat_tag));
+        end else if (hold_gens.pop_front() !== ing_dat_gen) begin
+          error($sformatf("data RE %h held another generation", ing_dat_tag));
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
