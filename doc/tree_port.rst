@@ -453,10 +453,13 @@ link            resets, losses and corruption, 1 VC         169,295    249      
 link channels   losses, 2 VCs, 1 credit a VC, no reset      14,036     11        no error
 link rule 0     epoch register cleared by reset (plan)      5          0         case L1 found
 link rule 1     echo without quiet time                     52         0         case L2 found
-wst             legal timing, 2 spare slots, liveness       1,130,737  217       no error
-wst spare 1     legal timing with one spare slot            61,801     8         case W3 found
+wst             legal timing, 2 spare slots, liveness       1,130,737  55        no error
+wst spare 1     legal timing with one spare slot            61,801     1         case W3 found
 ==============  ==========================================  =========  ========  ===================
 
+The two weight-store rows are from a later ``make model`` run, with the
+uplink FIFO and hold in the model, on a machine loaded about three times over
+its cores, where the wst run took 217 s when loaded about four times over.
 The link run used 62 s of processor time. Generating and compiling the link
 verifier takes about 30 seconds more on an unloaded machine and three
 minutes on the loaded one.
