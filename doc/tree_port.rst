@@ -457,9 +457,9 @@ wst             legal timing, 2 spare slots, liveness       1,130,737  55       
 wst spare 1     legal timing with one spare slot            61,801     1         case W3 found
 ==============  ==========================================  =========  ========  ===================
 
-The two weight-store rows are from a later ``make model`` run, with the
-uplink FIFO and hold in the model, on a machine loaded about three times over
-its cores, where the wst run took 217 s when loaded about four times over.
+The two weight-store rows are from a later ``make model`` run with the
+uplink FIFO and hold in the model. An earlier run of the same wst model on
+a more heavily loaded machine took 217 s.
 The link run used 62 s of processor time. Generating and compiling the link
 verifier takes about 30 seconds more on an unloaded machine and three
 minutes on the loaded one.
