@@ -470,7 +470,7 @@ tree_stall_pilot    the root's downward line to chip 1 cut for 36,672 cycles fro
                     65,535, so that B supersedes A while chip 1 still waits
                     for A's weights; every data RE against the model, then a
                     clean slot (2-PRB bundles on seed 1, 1-PRB on seed 2,
-                    a16_l4_c2); fails, listed in known_failures.txt
+                    a16_l4_c2)
 tree_skew_bind      every chip but the root takes every uplink beat later than
                     the root: by 2,000 cycles for the first pilot after the
                     reset, with a downlink probe 30 cycles after the root's
@@ -482,7 +482,8 @@ tree_skew_bind      every chip but the root takes every uplink beat later than
                     cycles with CFG_CTO and CFG_MTO at their least values for
                     it; every probe inside the gap and every beat of a
                     downlink symbol over the range equal to the model on every
-                    chip, every uplink RE exact (a16_l4_c2 and a16_l4_c4)
+                    chip, every uplink RE exact (a16_l4_c2, and a16_l4_c4 in
+                    the accept suite)
 tree_slot_held      the root reset as chip 1 takes pilot A of 136 one-PRB
                     bundles, so A's inverse never comes and A holds 136 of
                     chip 1's 144 slots under CFG_BTO 30,000; pilot B of 16
@@ -503,8 +504,14 @@ che_paths           pilot table entries written during a pilot burst, ahead of
                     (a16_l4_c1)
 che_sat             two antennas saturated in a pilot alone, IN_SAT in ERR and
                     on no data RE, SAT a and the EST_SAT counter against the
-                    model, then a clean slot (a16_l4_c1); fails, listed in
-                    known_failures.txt
+                    model, then a clean slot (a16_l4_c1)
+tree_hold_slots     the same cut with pilots A and B over all 273 PRBs in 2-PRB
+                    bundles and two data REs in each of A's first 8 bundles,
+                    so that A's queued REs hold its slots when B starts; A's
+                    data exact, B's data exact or zeros with INVALID past the
+                    8 spare bundles, NO_SLOT in ERR, IRQ_STATUS and ``irq``,
+                    every bundle counted once, then a clean slot (a16_l4_c2);
+                    fails, listed in known_failures.txt
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)
@@ -686,15 +693,14 @@ count without the unused cover codes would be 0.5 to 1.4 dB high. The longest
 APB transfer out of reset was 100.1 ns, inside the bound of section 6.6 of the
 interface datasheet at every ``pclk``.
 
-close_pilots passed on both seeds (``make test-close_pilots``, a64_l16_c1,
-16 s of CPU time a run). Pilot B started before every bundle of pilot A was
-valid in 9 of the 14 trials of seed 1 and in all 14 of seed 2, where A's
-eight 1-PRB bundles queue. The store dropped 12 of A's 56 bundles on seed 1
-and 38 of 112 on seed 2, and BUNDLE_OK counted none of them. Of the data REs
-between the pilots, 46 of 112 and 126 of 224 left as zeros with GEN_MISM and
-the others were exact. Every data RE of B and of the legal slot was exact,
-and no RE was lost or added. Seeds 3 and 4, run outside make on the same
-build, gave 10 and 41 bundles dropped and also passed.
+close_pilots passed on both seeds (``make test-close_pilots``, a64_l16_c1).
+Pilot B started before every bundle of pilot A was valid in 9 of the 14
+trials of seed 1 and in all 14 of seed 2, where A's eight 1-PRB bundles
+queue. With the uplink hold, every bundle of A became valid, and every data
+RE between the pilots (112 on seed 1, 224 on seed 2), every data RE of B and
+of the legal slot was exact, with no RE lost or added. Before the hold the
+store freed 12 of A's 56 bundles on seed 1 and 38 of 112 on seed 2, and 46
+and 126 of the REs between the pilots left as zeros with GEN_MISM.
 
 5.5 Downlink results
 --------------------
@@ -839,24 +845,28 @@ tree_stale_epoch the parent dropped the kept detector frame for its old
 source epoch and the leaf dropped the kept inverse frame for its old
 destination epoch, with no CRC error.
 
-tree_stall_pilot fails on both of its seeds (``make test-tree_stall_pilot``,
-a16_l4_c2) and is listed in ``dv/tests/known_failures.txt``. The cut started
-332 cycles after the first beat of pilot A on seed 1 (284 on seed 2) and
-ended about 1,900 cycles after pilot B started. The root's port to chip 1
-took every inverse frame of A before its window filled, so every bundle of A
-was valid on the root and none on chip 1 when B started. Chip 1 kept A's
-slots while their inverse frames were on the line and made every bundle of A
-valid (its weight-ready monitor counted 12 of 12 on seed 1 and 24 of 24 on
-seed 2, the last 37,276 cycles after the pilot), but it freed each slot as
-soon as it turned valid, because B had superseded A and no load port held
-it, and raised GEN_MISM. Its partials of A's data REs
-carried GEN_MISM, so all 8 of them (16 on seed 2) left the root as zeros
-with INVALID after about 17,700 cycles, where the model detects them, and
-UL_RE_FLAG counted them. The inverse frames of B followed those of A on the
-line, and B's bundles were ready on chip 1 at most 2,199 cycles after their
-last pilot beat (2,314 on seed 2), about 37,300 cycles after A's last pilot
-beat and well inside CFG_BTO. Every RE of B's data symbol and of the clean
-slot was exact.
+tree_stall_pilot passes on both of its seeds (``make test-tree_stall_pilot``,
+a16_l4_c2, run on the coverage build of the uplink hold). Before the hold it
+failed: chip 1 made every bundle of A valid while B had already superseded
+A, freed each slot at once because no load port held it, and all 8 data REs
+of A (16 on seed 2) left the root as zeros with INVALID where the model
+detects them. With the hold, A's queued data REs keep A's slots on chip 1
+until their outputs leave the array, and every RE of A's data symbol, of B's
+data symbol and of the clean slot was exact.
+
+tree_hold_slots fails (seed 1, a16_l4_c2) before pilot B starts. Over 273
+PRBs the 136 inverse frames of A fill the root's replay window to chip 1
+during the cut, and the root's inverse output stays held past the
+18,545-cycle bound of the inv checker's ``a_stall_ends``. The same binary
+was run once outside make with ``+verilator+noassert`` (66 s of CPU time).
+In that run each chip counted 254 bundles in BUNDLE_OK and 18 in BUNDLE_BAD,
+so 18 bundles of B found no free slot, 432 data REs of B (18 bundles of 24)
+left the root as zeros with a fault flag, and every other RE, A's data and
+the clean slot (-90.3 dB) included, was equal to the model. Chip 1 showed
+NO_SLOT in ERR and IRQ_STATUS and raised ``irq``, and neither chip set
+GEN_MISM, FIFO_OVF or MERGE_TO. The test's own
+count of INVALID REs read zero in that run, because it took only the RE with
+TLAST. That check is corrected in the test, which was not run again.
 
 The two-chip 128-antenna tree and the 128-antenna chip gave the same uplink
 digest (7cd86aeede4aa3bd in tree_identity) and every downlink beat of both
@@ -1324,20 +1334,31 @@ link/nkr_link          abc pdr, unbounded                        391 s
 link/nkr_link_e2e      abc bmc3, bounded, 89 cycles from reset   38 min loaded
 wst/nkr_wst            bounded, 16 cycles from reset             405 s
 ci/nkr_link_kind       k-induction at depth 8, unbounded         1 s
-ci/nkr_wst_bmc         bounded, 14 cycles from reset             373 s loaded
+ci/nkr_wst_bmc         bounded, 12 cycles from reset             101 s loaded
 =====================  ========================================  ===========
 
 The link proofs are described in the tree port document (section 12.7).
-ci/nkr_wst_bmc took 373 s on a machine loaded about 3.5 times over its
-cores and once ran past a 600 s limit, so its limit is 1,500 s. At 13 cycles
-it took 381 s (``make formal-ci``) on a machine loaded about six times over
-its cores, where the 14th cycle alone took over five minutes. The times
+Before the uplink hold, ci/nkr_wst_bmc ran to 14 cycles in 373 s on a machine
+loaded about 3.5 times over its cores, and its limit is 1,500 s. The hold
+adds two free generation inputs and a count and timer for each context. With
+them, the 13th cycle had not finished after 6 minutes on a machine loaded about
+four times over its cores, so the CI bound is 12 cycles. The harness holds
+only the watched generation (``m_hold_watched``). The times
 without a note were measured on an unloaded machine.
 Neither weight-store bound reaches the whole life of a bundle (allocated,
 written, read, superseded and released). Unbounded runs of the same harness
 by abc pdr, one at this size for 70 minutes and one with one spare slot
 instead of 8 for 50 minutes, each proved one of the 9 properties of that time
-(the harness now has 10) and decided no other before they were stopped, so no weight-store proof is unbounded.
+(the harness then had 9) and decided no other before they were stopped. With
+the hold, the harness has 11 properties, among them ``a_free_unowned`` (no
+slot is freed while a reader, pin or hold of it is live). Two attempts at an
+unbounded proof of it were made with the files of ``formal/wst/ind``, which
+``make formal`` does not run. k-induction at depth 10 with smtbmc and yices
+failed its induction step at once on ``a_progress_held``, because the
+harness has no helper invariants that tie its own tracking to the store's
+state. abc pdr proved two of the 11 properties in 20 minutes and then
+stopped at its limit. So no weight-store proof is unbounded (known issues,
+section 4).
 
 A bounded check of the link from reset at the design's timers would prove
 nothing, because a port stays quiet for 1,024 cycles after reset. The CI
