@@ -450,7 +450,6 @@ the fix and the test or run that covers each.
      - make gate-netlist; make gate-sim with gram and dl, ing and post,
        and seq, wst and wgen as gates (72 of 72 REs equal to the model);
        make gate-x with every unit but mac as gates.
-<<<<<<< HEAD
    * - C-18
      - che's drop of a bundle whose first RE finds all four contexts held
        was never reached, and the datasheet did not give its outcome.
@@ -521,7 +520,6 @@ the fix and the test or run that covers each.
        parent may lose a pilot's inverse (known issues, section 4).
      - make test-tree_slot_held (a16_l4_c2); make test-che_paths reaches
        NO_SLOT on one chip through a held downlink symbol.
-=======
 
 4. Review of the uplink hold
 ============================
@@ -604,4 +602,3 @@ the store (``make model``, wst run) holds the input FIFO and the hold.
        expired hold, so a released context never carries a count.
      - wst unit test (the model applies the same rule each cycle); make
        formal-ci (a_free_unowned, bounded).
->>>>>>> hold
