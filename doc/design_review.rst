@@ -520,6 +520,16 @@ the fix and the test or run that covers each.
        parent may lose a pilot's inverse (known issues, section 4).
      - make test-tree_slot_held (a16_l4_c2); make test-che_paths reaches
        NO_SLOT on one chip through a held downlink symbol.
+   * - C-23
+     - With two antennas saturated in a pilot alone, the EST_SAT counter
+       read 1 where the model counted the 2 clamped complex estimates of
+       the bundle. The datasheet named the counter "saturated estimates",
+       which read either way, and WEIGHT_SAT in the same way.
+     - low
+     - The datasheet now counts a bundle once in EST_SAT and in WEIGHT_SAT,
+       as the RTL does with one pulse a bundle like BUNDLE_OK and
+       BUNDLE_BAD, and the model follows it. No RTL change.
+     - make test-che_sat (a16_l4_c1).
 
 4. Review of the uplink hold
 ============================
