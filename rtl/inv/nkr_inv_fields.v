@@ -1,7 +1,8 @@
 // ============================================================================
 // nkr_inv_fields.v  Row fields: shifts, DL normalization, bias and SINR
 // ============================================================================
-// One row a cycle. Row values enter in cycle 0 and the fields are registered
+// One row a cycle. Row values are registered on entry as cycle 0, beside the
+// partial products of the two wide multiplies, and the fields are registered
 // at the end of cycle 14. A name ending in _cN is valid in cycle N. The bundle
 // values are held by the caller for the whole pass.
 
@@ -77,6 +78,46 @@ module nkr_inv_fields #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // Entry register and the partial products of s * sum and sigma^2 * D_ll
+  // --------------------------------------------------------------------------
+  // Neither 41x24 nor 24x24 fits one cycle, so each multiply is split at
+  // HALF_W of its bundle operand and the halves are added in cycle 0.
+  localparam HALF_W = W / 2;
+
+  reg row_valid_c0;
+  reg [ROW_W-1:0] row_index_c0;
+  reg row_used_c0;
+  reg [W-1:0] row_dll_mant_c0;
+  reg signed [EXP_W-1:0] row_dll_exp_c0;
+  reg signed [EXP_W+1:0] row_emax_c0;
+  reg [7:0] row_tsum_c0;
+  reg [40+HALF_W:0] nl_pl_c0;
+  reg [40+W-HALF_W:0] nl_ph_c0;
+  reg [W+HALF_W-1:0] tt_pl_c0;
+  reg [2*W-HALF_W-1:0] tt_ph_c0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_c0 <= 1'b0;
+    end else begin
+      row_valid_c0 <= row_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    row_index_c0    <= row_index;
+    row_used_c0     <= row_used;
+    row_dll_mant_c0 <= row_dll_mant;
+    row_dll_exp_c0  <= row_dll_exp;
+    row_emax_c0     <= row_emax;
+    row_tsum_c0     <= row_tsum;
+    nl_pl_c0        <= row_sum * s_mant[HALF_W-1:0];
+    nl_ph_c0        <= row_sum * s_mant[W-1:HALF_W];
+    tt_pl_c0        <= row_dll_mant * ss_mant[HALF_W-1:0];
+    tt_ph_c0        <= row_dll_mant * ss_mant[W-1:HALF_W];
+  end
+
+  // --------------------------------------------------------------------------
   // Row facts down the pipeline, index c holds the row in cycle c
   // --------------------------------------------------------------------------
   reg [DEPTH:0] fp_valid;
@@ -88,12 +129,12 @@ module nkr_inv_fields #(
   integer fi;
 
   always @(*) begin
-    fp_valid[0] = row_valid;
-    fp_row[0]   = row_index;
-    fp_used[0]  = row_used;
-    fp_dm[0]    = row_dll_mant;
-    fp_de[0]    = row_dll_exp;
-    fp_tsum[0]  = row_tsum;
+    fp_valid[0] = row_valid_c0;
+    fp_row[0]   = row_index_c0;
+    fp_used[0]  = row_used_c0;
+    fp_dm[0]    = row_dll_mant_c0;
+    fp_de[0]    = row_dll_exp_c0;
+    fp_tsum[0]  = row_tsum_c0;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -121,8 +162,8 @@ module nkr_inv_fields #(
   reg signed [EW-1:0] nl_pe_c1;
 
   always @(posedge clk) begin
-    nl_p_c1  <= row_sum * {{(41 - MANT_W) {1'b0}}, s_mant};
-    nl_pe_c1 <= sx(s_exp) + ((sx_row(row_emax) + C_SQ_OFS) <<< 1);
+    nl_p_c1  <= {nl_ph_c0, {HALF_W{1'b0}}} + {{(W - HALF_W) {1'b0}}, nl_pl_c0};
+    nl_pe_c1 <= sx(s_exp) + ((sx_row(row_emax_c0) + C_SQ_OFS) <<< 1);
   end
 
   wire signed [W-1:0] nl_s_re;
@@ -259,9 +300,8 @@ module nkr_inv_fields #(
   reg [W-3:0] bt_x_c9;
   reg bt_par_c9;
   reg signed [EW-1:0] bt_e_c9;
-  reg [23:0] bt_sq_c10;
+  reg [W+9:0] bt_xs_c10;
   reg [11:0] bt_seed_c10;
-  reg [W-3:0] bt_x_c10;
   reg bt_par_c10;
   reg signed [EW-1:0] bt_e_c10;
   reg [5:0] bt_wsh_c10;
@@ -281,14 +321,13 @@ module nkr_inv_fields #(
     bt_par_c9 <= bt_par;
     bt_e_c9 <= bt_e;
 
-    bt_sq_c10 <= bt_seed_c9 * bt_seed_c9;
+    bt_xs_c10 <= bt_x_c9 * bt_seed_c9;
     bt_seed_c10 <= bt_seed_c9;
-    bt_x_c10 <= bt_x_c9;
     bt_par_c10 <= bt_par_c9;
     bt_e_c10 <= bt_e_c9;
     bt_wsh_c10 <= sh_wsh_c9;
 
-    bt_u_c11 <= ({2'b00, bt_x_c10} * bt_sq_c10) << bt_par_c10;
+    bt_u_c11 <= (bt_xs_c10 * bt_seed_c10) << bt_par_c10;
     bt_seed_c11 <= bt_seed_c10;
     bt_e_c11 <= bt_e_c10 - (bt_par_c10 ? 1 : 0);
     bt_wsh_c11 <= bt_wsh_c10;
@@ -328,8 +367,8 @@ module nkr_inv_fields #(
   reg tt_z_c1;
 
   always @(posedge clk) begin
-    tt_p_c1 <= ss_mant * row_dll_mant;
-    tt_e_c1 <= sx(ss_exp) + sx(row_dll_exp);
+    tt_p_c1 <= {tt_ph_c0, {HALF_W{1'b0}}} + {{(W - HALF_W) {1'b0}}, tt_pl_c0};
+    tt_e_c1 <= sx(ss_exp) + sx(row_dll_exp_c0);
     tt_z_c1 <= ss_zero;
   end
 
@@ -382,12 +421,12 @@ module nkr_inv_fields #(
 
   reg [W-1:0] rt_m_c6;
   reg signed [EXP_W-1:0] rt_e_c6;
-  reg [5:0] tt_z_d;
+  reg [6:0] tt_z_d;
 
   always @(posedge clk) begin
     rt_m_c6 <= rt_m;
     rt_e_c6 <= rt_e;
-    tt_z_d  <= {tt_z_d[4:0], tt_z_c2};
+    tt_z_d  <= {tt_z_d[5:0], tt_z_c2};
   end
 
   // --------------------------------------------------------------------------
@@ -487,14 +526,22 @@ module nkr_inv_fields #(
   end
 
   // --------------------------------------------------------------------------
-  // SINR, u/t for MMSE and 1/t for ZF, cycles 6 to 9
+  // SINR, u/t for MMSE and 1/t for ZF, cycles 6 to 10
   // --------------------------------------------------------------------------
-  reg [2*W-1:0] sn_p_c7;
+  // The product is split like those of cycle 0 and added in cycle 7
+  wire [W-1:0] sn_a = zf ? {{(W - 1) {1'b0}}, 1'b1} : uq_m_c6;
+  reg [W+HALF_W-1:0] sn_pl_c7;
+  reg [2*W-HALF_W-1:0] sn_ph_c7;
   reg signed [EW-1:0] sn_e_c7;
+  reg [2*W-1:0] sn_p_c8;
+  reg signed [EW-1:0] sn_e_c8;
 
   always @(posedge clk) begin
-    sn_p_c7 <= {{W{1'b0}}, (zf ? {{(W - 1) {1'b0}}, 1'b1} : uq_m_c6)} * {{W{1'b0}}, rt_m_c6};
-    sn_e_c7 <= zf ? sx(rt_e_c6) : (sx(uq_e_c6) + sx(rt_e_c6));
+    sn_pl_c7 <= sn_a * rt_m_c6[HALF_W-1:0];
+    sn_ph_c7 <= sn_a * rt_m_c6[W-1:HALF_W];
+    sn_e_c7  <= zf ? sx(rt_e_c6) : (sx(uq_e_c6) + sx(rt_e_c6));
+    sn_p_c8  <= {sn_ph_c7, {HALF_W{1'b0}}} + {{(W - HALF_W) {1'b0}}, sn_pl_c7};
+    sn_e_c8  <= sn_e_c7;
   end
 
   wire [15:0] sn_code;
@@ -505,15 +552,15 @@ module nkr_inv_fields #(
       .BIAS (15)
   ) u_uf16 (
       .clk     (clk),
-      .in_val  (sn_p_c7),
-      .in_exp  (sn_e_c7),
+      .in_val  (sn_p_c8),
+      .in_exp  (sn_e_c8),
       .out_code(sn_code)
   );
 
-  reg [15:0] sn_code_c9;
+  reg [15:0] sn_code_c10;
 
   always @(posedge clk) begin
-    sn_code_c9 <= tt_z_d[5] ? 16'hFFFF : sn_code;
+    sn_code_c10 <= tt_z_d[6] ? 16'hFFFF : sn_code;
   end
 
   // --------------------------------------------------------------------------
@@ -521,17 +568,19 @@ module nkr_inv_fields #(
   // --------------------------------------------------------------------------
   reg [6:0] al_gsh[10:14];
   reg [5:0] al_wsh[10:14];
-  reg [15:0] al_sinr[10:14];
+  reg [15:0] al_sinr[11:14];
   reg [23:0] al_bias[13:14];
   integer ai;
 
   always @(posedge clk) begin
     al_gsh[10]  <= sh_gsh_c9;
     al_wsh[10]  <= sh_wsh_c9;
-    al_sinr[10] <= sn_code_c9;
+    al_sinr[11] <= sn_code_c10;
     for (ai = 11; ai <= 14; ai = ai + 1) begin
-      al_gsh[ai]  <= al_gsh[ai-1];
-      al_wsh[ai]  <= al_wsh[ai-1];
+      al_gsh[ai] <= al_gsh[ai-1];
+      al_wsh[ai] <= al_wsh[ai-1];
+    end
+    for (ai = 12; ai <= 14; ai = ai + 1) begin
       al_sinr[ai] <= al_sinr[ai-1];
     end
     al_bias[13] <= rb_code_c12;

@@ -43,7 +43,7 @@ module nkr_inv_noise #(
     output reg signed [  HE_W-1:0] cinv_exp
 );
 
-  localparam LATENCY = 15;
+  localparam LATENCY = 16;
   localparam integer P_W = RES_W + 20;
   localparam [6:0] P_BITS = P_W[6:0];
   localparam signed [HE_W-1:0] EXP_FLOOR_NORM = -16 - (THR_W - 1);
@@ -133,14 +133,20 @@ module nkr_inv_noise #(
   end
 
   // --------------------------------------------------------------------------
-  // Cycles 2 to 4, reciprocal of dof and R * q
+  // Cycles 2 to 5, reciprocal of dof and R * q
   // --------------------------------------------------------------------------
   reg [27:0] nz_v_c3;
   reg [11:0] nz_seed_c3;
   reg [15:0] nz_x_c2;
   wire [27:0] nz_v_not = ~nz_v_c3;
   wire [39:0] nz_y_prod = {16'd0, nz_seed_c3} * nz_v_not;
-  reg [P_W-1:0] nz_p_c5;
+  reg [P_W-1:0] nz_p_c6;
+
+  // R * q does not fit one cycle, so R is split at HALF_W and the two partial
+  // products are added in cycle 5
+  localparam HALF_W = RES_W / 2;
+  reg [HALF_W+19:0] nz_pl_c5;
+  reg [RES_W-HALF_W+19:0] nz_ph_c5;
 
   // q is the top 20 bits of y1
   /* verilator lint_off UNUSEDSIGNAL */
@@ -154,11 +160,15 @@ module nkr_inv_noise #(
       nz_seed_c3 <= nz_seed;
     end
     if (nz_run[2]) nz_y_c4 <= nz_y_prod + {28'd0, nz_seed_c3};
-    if (nz_run[3]) nz_p_c5 <= {20'd0, nz_resid_q} * {{RES_W{1'b0}}, nz_y_c4[39:20]};
+    if (nz_run[3]) begin
+      nz_pl_c5 <= nz_resid_q[HALF_W-1:0] * nz_y_c4[39:20];
+      nz_ph_c5 <= nz_resid_q[RES_W-1:HALF_W] * nz_y_c4[39:20];
+    end
+    if (nz_run[4]) nz_p_c6 <= {nz_ph_c5, {HALF_W{1'b0}}} + {{(P_W - HALF_W - 20) {1'b0}}, nz_pl_c5};
   end
 
   // --------------------------------------------------------------------------
-  // Cycles 5 to 7, UF16 of P * 2^(-22 - bd), round half up, floor
+  // Cycles 6 to 8, UF16 of P * 2^(-22 - bd), round half up, floor
   // --------------------------------------------------------------------------
   wire [6:0] nz_p_lead;
   wire       nz_p_zero;
@@ -167,7 +177,7 @@ module nkr_inv_noise #(
       .WIDTH  (P_W),
       .COUNT_W(7)
   ) u_p_lzc (
-      .value(nz_p_c5),
+      .value(nz_p_c6),
       .count(nz_p_lead),
       .zero (nz_p_zero)
   );
@@ -177,40 +187,40 @@ module nkr_inv_noise #(
   wire        [    6:0] nz_shift = (nz_ex >= 1) ? (nz_p_bits - 7'd13) : (7'd11 + {2'b00, nz_bd_q});
   // Thirteen bits remain after the shift
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [P_W-1:0] nz_half = nz_p_c5 >> nz_shift;
+  wire        [P_W-1:0] nz_half = nz_p_c6 >> nz_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg         [   12:0] nz_half_c6;
-  reg signed  [    8:0] nz_ex_c6;
-  reg                   nz_none_c6;
+  reg         [   12:0] nz_half_c7;
+  reg signed  [    8:0] nz_ex_c7;
+  reg                   nz_none_c7;
 
   always @(posedge clk) begin
-    if (nz_run[4]) begin
-      nz_half_c6 <= nz_half[12:0];
-      nz_ex_c6   <= nz_ex;
-      nz_none_c6 <= nz_none_q || nz_p_zero;
+    if (nz_run[5]) begin
+      nz_half_c7 <= nz_half[12:0];
+      nz_ex_c7   <= nz_ex;
+      nz_none_c7 <= nz_none_q || nz_p_zero;
     end
   end
 
   // The rounding can carry into bit 12
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [13:0] nz_inc = {1'b0, nz_half_c6} + 14'd1;
+  wire [13:0] nz_inc = {1'b0, nz_half_c7} + 14'd1;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [12:0] nz_m = nz_inc[13:1];
-  wire [17:0] nz_code_full = (nz_ex_c6 >= 1) ? ({nz_ex_c6[6:0], 11'd0} + {5'd0, nz_m} - 18'd2048) :
+  wire [17:0] nz_code_full = (nz_ex_c7 >= 1) ? ({nz_ex_c7[6:0], 11'd0} + {5'd0, nz_m} - 18'd2048) :
       {5'd0, nz_m};
-  wire [15:0] nz_code = nz_none_c6 ? 16'd0 : ((nz_ex_c6 > 31) || (nz_code_full > 18'hFFFF) ?
+  wire [15:0] nz_code = nz_none_c7 ? 16'd0 : ((nz_ex_c7 > 31) || (nz_code_full > 18'hFFFF) ?
       16'hFFFF : nz_code_full[15:0]);
 
-  reg [15:0] nz_code_c7;
+  reg [15:0] nz_code_c8;
 
   always @(posedge clk) begin
-    if (nz_run[5]) nz_code_c7 <= nz_code;
-    if (nz_run[6]) noise <= (nz_code_c7 > nz_floor_q) ? nz_code_c7 : nz_floor_q;
+    if (nz_run[6]) nz_code_c8 <= nz_code;
+    if (nz_run[7]) noise <= (nz_code_c8 > nz_floor_q) ? nz_code_c8 : nz_floor_q;
   end
 
   // --------------------------------------------------------------------------
-  // Cycle 8, regularization 2^(2F) sigma^2 in float and as an addend
+  // Cycle 9, regularization 2^(2F) sigma^2 in float and as an addend
   // --------------------------------------------------------------------------
   wire [4:0] nz_uexp = noise[15:11];
   wire [11:0] nz_umant = (nz_uexp == 5'd0) ? {1'b0, noise[10:0]} : {1'b1, noise[10:0]};
@@ -238,7 +248,7 @@ module nkr_inv_noise #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    if (nz_run[7]) begin
+    if (nz_run[8]) begin
       ss_mant <= nz_snorm;
       ss_exp <= nz_snorm_exp[EXP_W-1:0];
       ss_zero <= nz_uzero;
@@ -251,7 +261,7 @@ module nkr_inv_noise #(
   end
 
   // --------------------------------------------------------------------------
-  // Cycles 9 and 10, thresholds as THR_W-bit mantissas with the top bit set
+  // Cycles 10 and 11, thresholds as THR_W-bit mantissas with the top bit set
   // --------------------------------------------------------------------------
   wire [4:0] nz_zt_lead;
 
@@ -269,10 +279,10 @@ module nkr_inv_noise #(
       .zero (nz_zt_zero)
   );
 
-  reg [39:0] nz_near_c9;
+  reg [39:0] nz_near_c10;
 
   always @(posedge clk) begin
-    if (nz_run[8]) nz_near_c9 <= {8'd0, nz_mth_q} * s_mant;
+    if (nz_run[9]) nz_near_c10 <= {8'd0, nz_mth_q} * s_mant;
   end
 
   wire [5:0] nz_near_lead;
@@ -282,7 +292,7 @@ module nkr_inv_noise #(
       .WIDTH  (40),
       .COUNT_W(6)
   ) u_near_lzc (
-      .value(nz_near_c9),
+      .value(nz_near_c10),
       .count(nz_near_lead),
       .zero (nz_near_zero)
   );
@@ -292,7 +302,7 @@ module nkr_inv_noise #(
   wire signed [HE_W-1:0] s_exp_ext = {{(HE_W - EXP_W) {s_exp[EXP_W-1]}}, s_exp};
 
   always @(posedge clk) begin
-    if (nz_run[9]) begin
+    if (nz_run[10]) begin
       if (nz_zf_q) begin
         clamp_mant <= {nz_zt_q << nz_zt_lead, {(THR_W - 16) {1'b0}}};
         clamp_exp  <= -12'sd16 - (THR_W - 16) - $signed({7'd0, nz_zt_lead});
@@ -310,13 +320,13 @@ module nkr_inv_noise #(
         clamp_flag <= 2'b00;
       end
       near_en   <= !nz_zf_q && !s_zero && !nz_near_zero;
-      near_mant <= nz_near_c9 << nz_near_lead;
+      near_mant <= nz_near_c10 << nz_near_lead;
       near_exp  <= s_exp_ext - 12'sd8 - $signed({6'd0, nz_near_lead});
     end
   end
 
   // --------------------------------------------------------------------------
-  // Cycles 11 to 14, reciprocal of the clamp value
+  // Cycles 12 to 15, reciprocal of the clamp value
   // --------------------------------------------------------------------------
   wire [MANT_W-1:0] nz_cmant = clamp_mant[THR_W-1-:MANT_W] >> 2;
   wire signed [HE_W-1:0] nz_cexp_full = clamp_exp + S_ALIGN;
@@ -342,7 +352,7 @@ module nkr_inv_noise #(
   );
 
   always @(posedge clk) begin
-    if (nz_run[13]) begin
+    if (nz_run[14]) begin
       cinv_mant <= nz_cinv_mant;
       cinv_exp  <= {{(HE_W - EXP_W) {nz_cinv_exp[EXP_W-1]}}, nz_cinv_exp};
     end

@@ -190,6 +190,7 @@ module nkr_inv_rows #(
   localparam [2:0] CAP_FULL = 3'd2;
   localparam [2:0] CAP_WAIT = 3'd3;
   localparam [2:0] CAP_PASS = 3'd4;
+  localparam [2:0] CAP_DRAIN = 3'd5;
 
   reg [2:0] cap_state_q;
   reg [ROW_W-1:0] cap_pass_row_q;
@@ -238,9 +239,10 @@ module nkr_inv_rows #(
     end else begin
       pass_start <= 1'b0;
       case (cap_state_q)
-        CAP_IDLE: if (cap_start) cap_state_q <= cap_done ? CAP_FULL : CAP_RUN;
-        CAP_RUN:  if (cap_done) cap_state_q <= CAP_FULL;
-        CAP_FULL: cap_state_q <= CAP_WAIT;
+        CAP_IDLE:  if (cap_start) cap_state_q <= cap_done ? CAP_DRAIN : CAP_RUN;
+        CAP_RUN:   if (cap_done) cap_state_q <= CAP_DRAIN;
+        CAP_DRAIN: cap_state_q <= CAP_FULL;
+        CAP_FULL:  cap_state_q <= CAP_WAIT;
         CAP_WAIT: begin
           if (buf_free[cap_buf_q]) begin
             cap_state_q    <= CAP_PASS;
@@ -255,7 +257,7 @@ module nkr_inv_rows #(
             cap_buf_q   <= !cap_buf_q;
           end
         end
-        default:  cap_state_q <= CAP_IDLE;
+        default:   cap_state_q <= CAP_IDLE;
       endcase
     end
   end
@@ -365,6 +367,40 @@ module nkr_inv_rows #(
     end
   endfunction
 
+  // The beat's lane values are registered ahead of the compare tree, because
+  // the FIFO read and the maxima do not fit one cycle together.
+  reg mx_beat_q;
+  reg mx_first_q;
+  reg [ROW_W-1:0] mx_row_q;
+  reg [2:0] mx_on_q;
+  reg [4:0] mx_col_q[0:2];
+  reg signed [RE_W-1:0] mx_e_q[0:2];
+  reg signed [RE_W-1:0] mx_rc_row_q[0:2];
+  reg signed [RE_W-1:0] mx_rc_col_q[0:2];
+  integer mx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mx_beat_q <= 1'b0;
+    end else begin
+      mx_beat_q <= cap_beat;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cap_beat) begin
+      mx_first_q <= cap_start;
+      mx_row_q   <= cap_row;
+      for (mx = 0; mx < 3; mx = mx + 1) begin
+        mx_on_q[mx]     <= cap_on[mx];
+        mx_col_q[mx]    <= cap_col[mx];
+        mx_e_q[mx]      <= cap_e[mx];
+        mx_rc_row_q[mx] <= cap_rc_row[mx];
+        mx_rc_col_q[mx] <= cap_rc_col[mx];
+      end
+    end
+  end
+
   genvar gr;
 
   generate
@@ -374,21 +410,21 @@ module nkr_inv_rows #(
       integer k;
 
       always @(*) begin
-        cand_r = cap_start ? RE_LOW : rmax_q[gr];
-        cand_e = cap_start ? RE_LOW : emax_q[gr];
+        cand_r = mx_first_q ? RE_LOW : rmax_q[gr];
+        cand_e = mx_first_q ? RE_LOW : emax_q[gr];
         for (k = 0; k < 3; k = k + 1) begin
-          if (cap_on[k] && (cap_row == gr)) begin
-            cand_r = max2(cand_r, cap_rc_row[k]);
-            cand_e = max2(cand_e, cap_e[k]);
-          end else if (cap_on[k] && (cap_col[k] == gr)) begin
-            cand_r = max2(cand_r, cap_rc_col[k]);
-            cand_e = max2(cand_e, cap_e[k]);
+          if (mx_on_q[k] && (mx_row_q == gr)) begin
+            cand_r = max2(cand_r, mx_rc_row_q[k]);
+            cand_e = max2(cand_e, mx_e_q[k]);
+          end else if (mx_on_q[k] && (mx_col_q[k] == gr)) begin
+            cand_r = max2(cand_r, mx_rc_col_q[k]);
+            cand_e = max2(cand_e, mx_e_q[k]);
           end
         end
       end
 
       always @(posedge clk) begin
-        if (cap_beat) begin
+        if (mx_beat_q) begin
           rmax_q[gr] <= cand_r;
           emax_q[gr] <= cand_e;
         end

@@ -572,17 +572,22 @@ module nkr_inv_stage #(
   // --------------------------------------------------------------------------
   reg [BEAT_W-1:0] oq_q[0:QUEUE-1];
   reg [QCNT_W-1:0] oq_count_q;
-  wire oq_pop = (oq_count_q != {QCNT_W{1'b0}});
+  reg oq_valid_q;
+  wire oq_pop = oq_valid_q;
   wire [QCNT_W-1:0] oq_keep = oq_count_q - {{(QCNT_W - 1) {1'b0}}, oq_pop};
   wire signed [31:0] oq_keep_w = $signed({{(32 - QCNT_W) {1'b0}}, oq_keep});
+  wire [QCNT_W-1:0] oq_count_next = oq_keep + {{(QCNT_W - 1) {1'b0}}, pk_write_a} +
+      {{(QCNT_W - 1) {1'b0}}, pk_write_b};
   integer oi;
 
+  // The valid flag is registered beside the count, so out_valid leaves a flop
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oq_count_q <= {QCNT_W{1'b0}};
+      oq_valid_q <= 1'b0;
     end else if (en) begin
-      oq_count_q <= oq_keep + {{(QCNT_W - 1) {1'b0}}, pk_write_a} +
-          {{(QCNT_W - 1) {1'b0}}, pk_write_b};
+      oq_count_q <= oq_count_next;
+      oq_valid_q <= (oq_count_next != {QCNT_W{1'b0}});
     end
   end
 

@@ -96,47 +96,91 @@ module nkr_inv_upd #(
   end
 
   // --------------------------------------------------------------------------
-  // Cycle 1, products
+  // Cycle 1, products of q with each half of r
   // --------------------------------------------------------------------------
-  reg signed [2*MANT_W-1:0] upd_rr_c2;
-  reg signed [2*MANT_W-1:0] upd_ii_c2;
-  reg signed [2*MANT_W-1:0] upd_ri_c2;
-  reg signed [2*MANT_W-1:0] upd_ir_c2;
-  reg signed [   SUM_W-1:0] upd_a_re_c2;
-  reg signed [   SUM_W-1:0] upd_a_im_c2;
-  reg signed [      EW-1:0] upd_exp_c2;
-  reg                       upd_diag_c2;
+  // A 24x24 multiply does not fit one cycle, so r is split at HALF_W and the
+  // partial products are added to a in cycle 2. The sum is exact, so the
+  // result is that of the full products.
+  localparam HALF_W = MANT_W / 2;
+  localparam PART_W = MANT_W + HALF_W + 1;
+
+  wire signed [MANT_W-HALF_W-1:0] upd_r_re_hi = upd_r_re_c1[MANT_W-1:HALF_W];
+  wire signed [MANT_W-HALF_W-1:0] upd_r_im_hi = upd_r_im_c1[MANT_W-1:HALF_W];
+  wire signed [         HALF_W:0] upd_r_re_lo = {1'b0, upd_r_re_c1[HALF_W-1:0]};
+  wire signed [         HALF_W:0] upd_r_im_lo = {1'b0, upd_r_im_c1[HALF_W-1:0]};
+
+  reg signed  [       PART_W-1:0] upd_rr_hi_c2;
+  reg signed  [       PART_W-1:0] upd_rr_lo_c2;
+  reg signed  [       PART_W-1:0] upd_ii_hi_c2;
+  reg signed  [       PART_W-1:0] upd_ii_lo_c2;
+  reg signed  [       PART_W-1:0] upd_ri_hi_c2;
+  reg signed  [       PART_W-1:0] upd_ri_lo_c2;
+  reg signed  [       PART_W-1:0] upd_ir_hi_c2;
+  reg signed  [       PART_W-1:0] upd_ir_lo_c2;
+  reg signed  [        SUM_W-1:0] upd_a_re_c2;
+  reg signed  [        SUM_W-1:0] upd_a_im_c2;
+  reg signed  [           EW-1:0] upd_exp_c2;
+  reg                             upd_diag_c2;
 
   always @(posedge clk) begin
     if (en) begin
-      upd_rr_c2   <= upd_r_re_c1 * upd_q_re_c1;
-      upd_ii_c2   <= upd_r_im_c1 * upd_q_im_c1;
-      upd_ri_c2   <= upd_r_re_c1 * upd_q_im_c1;
-      upd_ir_c2   <= upd_r_im_c1 * upd_q_re_c1;
-      upd_a_re_c2 <= upd_a_re_c1;
-      upd_a_im_c2 <= upd_a_im_c1;
-      upd_exp_c2  <= upd_exp_c1;
-      upd_diag_c2 <= upd_diag_c1;
+      upd_rr_hi_c2 <= upd_r_re_hi * upd_q_re_c1;
+      upd_rr_lo_c2 <= upd_r_re_lo * upd_q_re_c1;
+      upd_ii_hi_c2 <= upd_r_im_hi * upd_q_im_c1;
+      upd_ii_lo_c2 <= upd_r_im_lo * upd_q_im_c1;
+      upd_ri_hi_c2 <= upd_r_re_hi * upd_q_im_c1;
+      upd_ri_lo_c2 <= upd_r_re_lo * upd_q_im_c1;
+      upd_ir_hi_c2 <= upd_r_im_hi * upd_q_re_c1;
+      upd_ir_lo_c2 <= upd_r_im_lo * upd_q_re_c1;
+      upd_a_re_c2  <= upd_a_re_c1;
+      upd_a_im_c2  <= upd_a_im_c1;
+      upd_exp_c2   <= upd_exp_c1;
+      upd_diag_c2  <= upd_diag_c1;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Cycle 2, a - r*q, three operands into one carry-propagate add
+  // Cycle 2, a - r*q, five operands into one carry-propagate add
   // --------------------------------------------------------------------------
   reg signed [SUM_W-1:0] upd_s_re_c3;
   reg signed [SUM_W-1:0] upd_s_im_c3;
   reg signed [   EW-1:0] upd_exp_c3;
 
-  wire signed [SUM_W-1:0] upd_rr_ext = {{2{upd_rr_c2[2*MANT_W-1]}}, upd_rr_c2};
-  wire signed [SUM_W-1:0] upd_ii_ext = {{2{upd_ii_c2[2*MANT_W-1]}}, upd_ii_c2};
-  wire signed [SUM_W-1:0] upd_ri_ext = {{2{upd_ri_c2[2*MANT_W-1]}}, upd_ri_c2};
-  wire signed [SUM_W-1:0] upd_ir_ext = {{2{upd_ir_c2[2*MANT_W-1]}}, upd_ir_c2};
+  function automatic signed [SUM_W-1:0] hi_ext;
+    input signed [PART_W-1:0] value;
+    begin
+      hi_ext = {{(SUM_W - HALF_W - PART_W) {value[PART_W-1]}}, value, {HALF_W{1'b0}}};
+    end
+  endfunction
+
+  function automatic signed [SUM_W-1:0] lo_ext;
+    input signed [PART_W-1:0] value;
+    begin
+      lo_ext = {{(SUM_W - PART_W) {value[PART_W-1]}}, value};
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (en) begin
-      upd_s_re_c3 <= upd_a_re_c2 - upd_rr_ext + upd_ii_ext;
-      upd_s_im_c3 <= upd_diag_c2 ? SUM_ZERO : (upd_a_im_c2 - upd_ri_ext - upd_ir_ext);
-      upd_exp_c3  <= upd_exp_c2;
+      upd_s_re_c3 <= upd_a_re_c2 - hi_ext(
+          upd_rr_hi_c2
+      ) - lo_ext(
+          upd_rr_lo_c2
+      ) + hi_ext(
+          upd_ii_hi_c2
+      ) + lo_ext(
+          upd_ii_lo_c2
+      );
+      upd_s_im_c3 <= upd_diag_c2 ? SUM_ZERO : (upd_a_im_c2 - hi_ext(
+          upd_ri_hi_c2
+      ) - lo_ext(
+          upd_ri_lo_c2
+      ) - hi_ext(
+          upd_ir_hi_c2
+      ) - lo_ext(
+          upd_ir_lo_c2
+      ));
+      upd_exp_c3 <= upd_exp_c2;
     end
   end
 
