@@ -907,13 +907,19 @@ step                                               budget  measured
 che estimate final, first row written              40      65
 gram 64 rows and pipeline                          80      87
 two hops up, frames verified and merged            180     269
-inv latency                                        300     268
+inv latency                                        300     270
 two hops down, inverse frames                      150     190
 wgen D load, 64 rows, rounding and write back      100     79
-total                                              850     958
+total                                              850     960
 =================================================  ======  ========
 
-The measured total meets the deadline by 25 cycles. The hops up take 89
+The inv row is the worst latency of ``make test-inv`` at 16 layers, from
+the last Gram beat to the last inverse beat. It holds two cycles that were
+added for setup at full size, one register between the capture FIFO and the
+row maxima and one split multiply at the entry of the row fields, and was
+268 cycles before them. The other rows are those of the tree_quad_full run
+of the RTL before that change, so the total is that run's 958 cycles plus
+the two. It meets the deadline by 23 cycles. The hops up take 89
 cycles more than planned. Each hop up adds about 100 cycles from tag beat to
 tag beat, 49 of them on the line, and the merged frame of 56 beats takes 71
 cycles to enter inv at the root. Each hop down adds about 95 cycles. inv and

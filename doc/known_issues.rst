@@ -190,14 +190,17 @@ are not fixed in this release.
   NO_SLOT. With one pilot a slot and CFG_BTO at most 65,535 cycles the next
   pilot comes later than that, and ``make test-tree_reset_recover`` runs at
   CFG_BTO 4,096 with 24 bundles, so no test reaches it.
-* The outputs ``cmac_*_next`` of nkr_gram_cmac and ``out_valid`` of
-  nkr_inv_stage are driven through logic after their last register, but
-  ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
-  optimistic for a layout of those modules alone. The same holds for the
-  coefficient input of nkr_dl_lane, which dl_out selects over the beats,
-  the operands of nkr_inv_upd, which nkr_inv_stage selects from its row
-  registers, and the staged beats and descriptors that nkr_link_tx takes
-  from a RAM read and multiplexers of the port.
+* The outputs ``cmac_*_next`` of nkr_gram_cmac are driven through logic
+  after their last register, but ``syn/nkr.sdc`` gives them the register
+  budgets of unit ports, which is optimistic for a layout of that module
+  alone. The same holds for the coefficient input of nkr_dl_lane, which
+  dl_out selects over the beats, the operands of nkr_inv_upd, which
+  nkr_inv_stage selects from its row registers, and the staged beats and
+  descriptors that nkr_link_tx takes from a RAM read and multiplexers of the
+  port. Registering the operands of nkr_inv_upd would add a cycle to each of
+  the 16 elimination steps, 16 of the 23 cycles by which the four-chip tree
+  meets the weight deadline (architecture, section 7), so they are left as
+  they are.
 * ``syn/nkr.sdc`` gives the delays of unit ports against the ideal clock.
   In a unit laid out alone, every register that takes a unit input through
   little logic then fails hold by the insertion delay of its clock tree
