@@ -57,12 +57,13 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-setup of inv at full size                 -304 ps from the elastic FIFO read of
-                                          ``nkr_inv_rows`` to its row maxima,
-                                          which share one cycle, and -91 ps at
-                                          the 24x24 multiplies of the update
-                                          lanes of each elimination step, after
-                                          two attempts (``make synth-inv``)
+setup of inv at full size                 not measured on this RTL. The RTL
+                                          that missed by -304 ps at the FIFO
+                                          read of ``nkr_inv_rows`` and -91 ps
+                                          at the update multiplies was changed
+                                          (design review, C-18), and ``make
+                                          synth-inv`` on it had not finished
+                                          when this release was cut
 setup of mac at full size                 -201 ps from ``dl_mac_set`` to
                                           ``mac_dl_ready``, a path through mac
                                           between two ports that carry the
