@@ -18,10 +18,11 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-make synth on the full design               every unit has a full-size row on this
-                                            release's RTL, and inv, mac and wgen
-                                            miss setup (section 3, README,
-                                            Synthesis)
+make synth on the full design               every unit but inv has a full-size row
+                                            on this release's RTL, mac and wgen
+                                            miss setup, and inv is not measured
+                                            on its changed RTL (section 3,
+                                            README, Synthesis)
 make pnr                                    eleven layouts finished on this
                                             release with no negative slack and no
                                             route DRC, seq whole at full size, a
