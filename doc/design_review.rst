@@ -471,4 +471,5 @@ the fix and the test or run that covers each.
        layers, and the results stay bit-exact to the model.
      - make test-inv (15 of 15, bit-exact); make test-smoke,
        test-uc1_short, test-tree_pair (weights ready within the deadline);
-       make synth-inv (known issues, section 3).
+       make synth-inv (-10 ps at two end points, the elimination step
+       +58 ps; known issues, section 3).
