@@ -57,12 +57,14 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-setup of inv at full size                 -304 ps from the elastic FIFO read of
-                                          ``nkr_inv_rows`` to its row maxima,
-                                          which share one cycle, and -91 ps at
-                                          the 24x24 multiplies of the update
-                                          lanes of each elimination step, after
-                                          two attempts (``make synth-inv``)
+setup of inv at full size                 -10 ps at two end points, the
+                                          seed times 2 - v product of the
+                                          reciprocal of 1/u in
+                                          ``nkr_inv_fields`` and the sum of
+                                          squares of ``nkr_inv_rows`` (-2 ps),
+                                          after the fix of design review C-18
+                                          moved the worst path from -304 ps
+                                          (``make synth-inv``)
 setup of mac at full size                 -201 ps from ``dl_mac_set`` to
                                           ``mac_dl_ready``, a path through mac
                                           between two ports that carry the
@@ -193,14 +195,17 @@ are not fixed in this release.
   slot. ``tree_slot_held`` reaches it on two chips, and a pilot of up to
   NKR_BUNDLES bundles then loses the bundles beyond the free slots for that
   slot.
-* The outputs ``cmac_*_next`` of nkr_gram_cmac and ``out_valid`` of
-  nkr_inv_stage are driven through logic after their last register, but
-  ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
-  optimistic for a layout of those modules alone. The same holds for the
-  coefficient input of nkr_dl_lane, which dl_out selects over the beats,
-  the operands of nkr_inv_upd, which nkr_inv_stage selects from its row
-  registers, and the staged beats and descriptors that nkr_link_tx takes
-  from a RAM read and multiplexers of the port.
+* The outputs ``cmac_*_next`` of nkr_gram_cmac are driven through logic
+  after their last register, but ``syn/nkr.sdc`` gives them the register
+  budgets of unit ports, which is optimistic for a layout of that module
+  alone. The same holds for the coefficient input of nkr_dl_lane, which
+  dl_out selects over the beats, the operands of nkr_inv_upd, which
+  nkr_inv_stage selects from its row registers, and the staged beats and
+  descriptors that nkr_link_tx takes from a RAM read and multiplexers of the
+  port. Registering the operands of nkr_inv_upd would add a cycle to each of
+  the 16 elimination steps, 16 of the 23 cycles by which the four-chip tree
+  meets the weight deadline (architecture, section 7), so they are left as
+  they are.
 * ``syn/nkr.sdc`` gives the delays of unit ports against the ideal clock.
   In a unit laid out alone, every register that takes a unit input through
   little logic then fails hold by the insertion delay of its clock tree
