@@ -531,6 +531,31 @@ the fix and the test or run that covers each.
        BUNDLE_BAD, and the model follows it. No RTL change.
      - make test-che_sat (a16_l4_c1).
    * - C-24
+     - inv missed setup at full size by -304 ps from the elastic FIFO read
+       of its row stage to the row maxima, by -91 ps at the 24x24
+       multiplies of the update lanes of each elimination step, and by up
+       to -143 ps in the squares, field and noise stages.
+     - high
+     - The FIFO read and the lane values of a beat are registered ahead of
+       the compare tree of the maxima, which adds one capture cycle. The
+       single-cycle multiplies wider than 18 bits on both sides (24x24 in
+       the update lanes and the row fields, 41x24 in the row fields, 48x20
+       in the noise stage) are split at half of one operand, and the next
+       add of the pipeline takes the partial products. The DL normalization
+       forms x times the squared seed as x times the seed, times the seed
+       again in the next cycle. The row fields get
+       an entry register for this, which adds one cycle, and the noise
+       stage one cycle that its wait for the Gram body hides. The output
+       valid of an elimination step leaves a flop. inv latency rises from
+       268 to 270 cycles and its accept interval from 77 to 78 at 16
+       layers, and the results stay bit-exact to the model.
+     - make test-inv (15 of 15, bit-exact); make test-smoke,
+       test-uc1_short, test-tree_pair (weights ready within the deadline);
+       make synth-inv (-10 ps at two end points, the elimination step
+       +58 ps; known issues, section 3).
+
+4. Review of the uplink hold
+============================
 
 The change that makes queued uplink data hold their generation in the weight
 store was worked through with the cases below, each on the slot table, the
@@ -610,29 +635,3 @@ the store (``make model``, wst run) holds the input FIFO and the hold.
        expired hold, so a released context never carries a count.
      - wst unit test (the model applies the same rule each cycle); make
        formal-ci (a_free_unowned, bounded).
-=======
-     - inv missed setup at full size by -304 ps from the elastic FIFO read
-       of its row stage to the row maxima, by -91 ps at the 24x24
-       multiplies of the update lanes of each elimination step, and by up
-       to -143 ps in the squares, field and noise stages.
-     - high
-     - The FIFO read and the lane values of a beat are registered ahead of
-       the compare tree of the maxima, which adds one capture cycle. The
-       single-cycle multiplies wider than 18 bits on both sides (24x24 in
-       the update lanes and the row fields, 41x24 in the row fields, 48x20
-       in the noise stage) are split at half of one operand, and the next
-       add of the pipeline takes the partial products. The DL normalization
-       forms x times the squared seed as x times the seed, times the seed
-       again in the next cycle. The row fields get
-       an entry register for this, which adds one cycle, and the noise
-       stage one cycle that its wait for the Gram body hides. The output
-       valid of an elimination step leaves a flop. inv latency rises from
-       268 to 270 cycles and its accept interval from 77 to 78 at 16
-       layers, and the results stay bit-exact to the model.
-     - make test-inv (15 of 15, bit-exact); make test-smoke,
-       test-uc1_short, test-tree_pair (weights ready within the deadline);
-       make synth-inv (-10 ps at two end points, the elimination step
-       +58 ps; known issues, section 3).
-
-4. Review of the uplink hold
-=====================
