@@ -62,7 +62,7 @@ setup of inv at full size                 -10 ps at two end points, the
                                           reciprocal of 1/u in
                                           ``nkr_inv_fields`` and the sum of
                                           squares of ``nkr_inv_rows`` (-2 ps),
-                                          after the fix of design review C-18
+                                          after the fix of design review C-24
                                           moved the worst path from -304 ps
                                           (``make synth-inv``)
 setup of mac at full size                 -201 ps from ``dl_mac_set`` to
