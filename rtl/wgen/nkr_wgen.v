@@ -260,6 +260,9 @@ module nkr_wgen #(
   wire                      wgen_ul_quad_set;
   wire [NKR_QUAD_IDX_W-1:0] wgen_ul_quad_idx;
   wire [    NKR_QUAD_W-1:0] wgen_ul_quad_data;
+  wire                      wgen_ul_meta_valid;
+  wire                      wgen_ul_meta_set;
+  wire [    NKR_META_W-1:0] wgen_ul_meta_data;
 
   nkr_wgen_ld #(
       .NKR_ANTENNAS(NKR_ANTENNAS),
@@ -292,9 +295,9 @@ module nkr_wgen #(
       .wgen_mac_quad_set  (wgen_ul_quad_set),
       .wgen_mac_quad_idx  (wgen_ul_quad_idx),
       .wgen_mac_quad_data (wgen_ul_quad_data),
-      .wgen_mac_meta_valid(wgen_mac_meta_valid),
-      .wgen_mac_meta_set  (wgen_mac_meta_set),
-      .wgen_mac_meta_data (wgen_mac_meta_data),
+      .wgen_mac_meta_valid(wgen_ul_meta_valid),
+      .wgen_mac_meta_set  (wgen_ul_meta_set),
+      .wgen_mac_meta_data (wgen_ul_meta_data),
       .wgen_mac_ld_done   (wgen_mac_ld_done),
       .wgen_mac_ld_set    (wgen_mac_ld_set),
       .wgen_mac_ld_status (wgen_mac_ld_status),
@@ -363,14 +366,54 @@ module nkr_wgen #(
     end
   end
 
-  wire [NKR_WST_SLOT_W:0] unused_dl_ld = {wgen_dl_meta_set, wgen_dl_retire_slot};
+  wire [  NKR_WST_SLOT_W:0] unused_dl_ld = {wgen_dl_meta_set, wgen_dl_retire_slot};
 
+  // --------------------------------------------------------------------------
+  // Weight and metadata registers towards the array
+  // --------------------------------------------------------------------------
   // Quads of both loaders share one write port, because the store returns
-  // at most one read a cycle
-  assign wgen_mac_quad_valid = wgen_ul_quad_valid || wgen_dl_quad_valid;
-  assign wgen_mac_quad_set   = wgen_dl_quad_valid ? wgen_dl_quad_set : wgen_ul_quad_set;
-  assign wgen_mac_quad_idx   = wgen_dl_quad_valid ? wgen_dl_quad_idx : wgen_ul_quad_idx;
-  assign wgen_mac_quad_data  = wgen_dl_quad_valid ? wgen_dl_quad_data : wgen_ul_quad_data;
+  // at most one read a cycle. The store's read data and metadata are
+  // registered here, so no store output reaches the array in the same cycle.
+  // The loaders' done still leaves at the old time, when the last quad is
+  // written, which is early enough because the array reads a set one cycle
+  // after an issue.
+  reg                       wgen_quad_valid_q;
+  reg                       wgen_quad_set_q;
+  reg  [NKR_QUAD_IDX_W-1:0] wgen_quad_idx_q;
+  reg  [    NKR_QUAD_W-1:0] wgen_quad_data_q;
+  reg                       wgen_meta_valid_q;
+  reg                       wgen_meta_set_q;
+  reg  [    NKR_META_W-1:0] wgen_meta_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wgen_quad_valid_q <= 1'b0;
+      wgen_meta_valid_q <= 1'b0;
+    end else begin
+      wgen_quad_valid_q <= wgen_ul_quad_valid || wgen_dl_quad_valid;
+      wgen_meta_valid_q <= wgen_ul_meta_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wgen_ul_quad_valid || wgen_dl_quad_valid) begin
+      wgen_quad_set_q  <= wgen_dl_quad_valid ? wgen_dl_quad_set : wgen_ul_quad_set;
+      wgen_quad_idx_q  <= wgen_dl_quad_valid ? wgen_dl_quad_idx : wgen_ul_quad_idx;
+      wgen_quad_data_q <= wgen_dl_quad_valid ? wgen_dl_quad_data : wgen_ul_quad_data;
+    end
+    if (wgen_ul_meta_valid) begin
+      wgen_meta_set_q  <= wgen_ul_meta_set;
+      wgen_meta_data_q <= wgen_ul_meta_data;
+    end
+  end
+
+  assign wgen_mac_quad_valid = wgen_quad_valid_q;
+  assign wgen_mac_quad_set   = wgen_quad_set_q;
+  assign wgen_mac_quad_idx   = wgen_quad_idx_q;
+  assign wgen_mac_quad_data  = wgen_quad_data_q;
+  assign wgen_mac_meta_valid = wgen_meta_valid_q;
+  assign wgen_mac_meta_set   = wgen_meta_set_q;
+  assign wgen_mac_meta_data  = wgen_meta_data_q;
 
   // --------------------------------------------------------------------------
   // Errors and events

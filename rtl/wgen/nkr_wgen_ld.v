@@ -170,8 +170,9 @@ module nkr_wgen_ld #(
   assign wgen_mac_quad_idx   = wgen_ld_back_q;
   assign wgen_mac_quad_data  = wst_rd_data;
 
-  // The set turns ready one cycle after its last quad is written, and the
-  // slot's reader retires in the same cycle
+  // Done leaves one cycle after the last quad arrives, which is the cycle in
+  // which nkr_wgen writes that quad into the set, and the slot's reader
+  // retires in the same cycle
   wire wgen_ld_finish = (wgen_ld_state_q == LD_DRAIN && wgen_ld_last_back) || wgen_ld_refused;
 
   always @(posedge clk or negedge rst_n) begin
