@@ -59,7 +59,12 @@ module nkr_mac_chk #(
     input logic                                                       set_s0,
     input logic [                                                1:0] run_s0,
     input logic [                                                1:0] dl_own,
-    input logic                                                       dl_s0
+    input logic [                                                1:0] dl_drop,
+    input logic                                                       dl_s0,
+    input logic                                                       dl_go,
+    input logic                                                       dl_head_valid,
+    input logic                                                       dl_head_set,
+    input logic                                                       dl_head_zero
 );
 
   localparam int NB = NKR_ANTENNAS / 16;
@@ -75,7 +80,7 @@ module nkr_mac_chk #(
   // random power-up state. reset_seen is checker state with its own initial
   // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  bit reset_seen = 1'b0;
+  bit   reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   logic in_reset_q;
@@ -111,12 +116,12 @@ module nkr_mac_chk #(
       mac_wgen_ld_set
   ));
 
-  // A load is only asked for into a set that no RE uses, or one that holds
-  // loaded downlink weights and is taken back
+  // A load is only asked for into a set that no RE uses. A downlink set is
+  // dropped first.
   a_load_into_free_set :
   assert property (@(posedge clk) disable iff (checks_off)
       mac_wgen_ld_valid |-> (mac_wgen_ld_set ? set1_state : set0_state) == SET_FREE
-      || (dl_own[mac_wgen_ld_set] && (mac_wgen_ld_set ? set1_state : set0_state) == SET_READY));
+      && !dl_own[mac_wgen_ld_set]);
 
   a_done_for_loading_set :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -148,17 +153,37 @@ module nkr_mac_chk #(
   ));
 
   a_dl_request_single :
-  assert property (@(posedge clk) disable iff (checks_off)
-      mac_wgen_dl_valid |-> !mac_dl_ld_ready);
+  assert property (@(posedge clk) disable iff (checks_off) mac_wgen_dl_valid |-> !mac_dl_ld_ready);
 
   a_dl_done_for_own_set :
   assert property (@(posedge clk) disable iff (checks_off)
       wgen_mac_dl_done |-> dl_own[wgen_mac_dl_set]
       && (wgen_mac_dl_set ? set1_state : set0_state) == SET_LOADING);
 
-  a_dl_lost_after_steal :
+  // dl hears of a lost set while mac still holds it, and the set is kept
+  // through the cycle of the notice
+  a_dl_lost_before_drop :
   assert property (@(posedge clk) disable iff (checks_off)
-      mac_dl_lost |-> !dl_own[mac_dl_lost_set]);
+      mac_dl_lost |-> dl_own[mac_dl_lost_set] && dl_drop[mac_dl_lost_set]
+      && (mac_dl_lost_set ? set1_state : set0_state) == SET_READY);
+
+  a_dl_no_beat_after_lost :
+  assert property (@(posedge clk) disable iff (checks_off)
+      mac_dl_lost |=> !(dl_mac_valid && mac_dl_ready && !dl_mac_zero
+      && dl_mac_set == $past(
+      mac_dl_lost_set
+  )));
+
+  // A waiting beat never waits for its set, only for the array
+  a_dl_waiting_beat_owns_set :
+  assert property (@(posedge clk) disable iff (checks_off)
+      dl_head_valid && !dl_head_zero |-> dl_own[dl_head_set]
+      && (dl_head_set ? set1_state : set0_state) == SET_READY);
+
+  a_dl_issue_owns_set :
+  assert property (@(posedge clk) disable iff (checks_off)
+      dl_go && !dl_head_zero |-> dl_own[dl_head_set]
+      && (dl_head_set ? set1_state : set0_state) == SET_READY);
 
   a_dl_beat_owns_set :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -267,8 +292,12 @@ module nkr_mac_chk #(
   // A downlink beat with its set loaded waits while an estimate row is taken
   c_wgen_over_dl :
   cover property (@(posedge clk) disable iff (checks_off)
-      wgen_mac_row_valid && mac_wgen_row_ready && dl_mac_valid && !mac_dl_ready
-      && !dl_mac_zero && dl_own[dl_mac_set] && (dl_mac_set ? set1_state : set0_state) == SET_READY);
+      wgen_mac_row_valid && mac_wgen_row_ready && dl_head_valid && !dl_head_zero
+      && dl_own[dl_head_set] && (dl_head_set ? set1_state : set0_state) == SET_READY);
+
+  // Both beat registers full, so mac_dl_ready is low
+  c_dl_beats_full :
+  cover property (@(posedge clk) disable iff (checks_off) dl_mac_valid && !mac_dl_ready);
 
   // mac_dat_ready is low only while the look-ahead buffer is full
   c_load_buffer_full :
@@ -340,5 +369,10 @@ bind nkr_mac nkr_mac_chk #(
     .set_s0             (u_front.mac_set_s0),
     .run_s0             (u_front.mac_run_s0),
     .dl_own             (u_front.mac_dl_own_q),
-    .dl_s0              (u_front.mac_dl_s0)
+    .dl_drop            (u_front.mac_dl_drop_q),
+    .dl_s0              (u_front.mac_dl_s0),
+    .dl_go              (u_front.mac_dl_go),
+    .dl_head_valid      (u_front.mac_dlb_head_valid),
+    .dl_head_set        (u_front.mac_dlb_set),
+    .dl_head_zero       (u_front.mac_dlb_zero)
 );

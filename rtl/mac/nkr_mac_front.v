@@ -50,7 +50,7 @@ module nkr_mac_front #(
     input dl_mac_free,
     input dl_mac_free_set,
     input dl_mac_valid,
-    output mac_dl_ready,
+    output reg mac_dl_ready,
     input [NKR_BEAT_IDX_W-1:0] dl_mac_beat,
     input dl_mac_set,
     input dl_mac_zero,
@@ -284,9 +284,9 @@ module nkr_mac_front #(
 
   // A set is loaded once the run before it has left it. A set that holds
   // downlink weights is taken back as soon as its load has finished, so an
-  // uplink run never waits for a downlink symbol.
-  wire mac_load_set_ready = mac_state_q[mac_load_set] == SET_FREE
-      || (mac_dl_own_q[mac_load_set] && mac_state_q[mac_load_set] == SET_READY);
+  // uplink run never waits for a downlink symbol. It is first dropped by the
+  // downlink (below) and then loaded as a free set.
+  wire mac_load_set_ready = mac_state_q[mac_load_set] == SET_FREE;
 
   assign mac_wgen_ld_valid  = mac_load_rd_valid && mac_load_set_ready;
   assign mac_wgen_ld_gen    = mac_load_head[MAC_LOAD_W-1:MAC_RUN_W+NKR_BUNDLE_W];
@@ -349,6 +349,114 @@ module nkr_mac_front #(
   assign mac_wgen_dl_set    = mac_dl_req_set_q;
 
   // --------------------------------------------------------------------------
+  // Downlink beats
+  // --------------------------------------------------------------------------
+  // Two beats wait here for the array, so mac_dl_ready is a register and
+  // neither the beat's set nor a weight row reaches it. dl issues a beat
+  // only for a set that it holds READY, and mac keeps such a set until no
+  // waiting beat uses it.
+  localparam DLB_W = NKR_BEAT_IDX_W + 2 + MAC_OPS_W + MAC_USER_W;
+  localparam [1:0] DLB_NONE = 2'd0;
+  localparam [1:0] DLB_ONE = 2'd1;
+  localparam [1:0] DLB_TWO = 2'd2;
+
+  reg  [      1:0] mac_dlb_count_q;
+  reg  [DLB_W-1:0] mac_dlb_head_q;
+  reg  [DLB_W-1:0] mac_dlb_tail_q;
+
+  wire             mac_dl_go;
+  wire             mac_dlb_push = dl_mac_valid && mac_dl_ready;
+  wire [DLB_W-1:0] mac_dlb_in = {dl_mac_beat, dl_mac_set, dl_mac_zero, dl_mac_sym, dl_mac_user};
+  wire             mac_dlb_head_valid = mac_dlb_count_q != DLB_NONE;
+  wire             mac_dlb_tail_valid = mac_dlb_count_q == DLB_TWO;
+
+  // Fields of a waiting beat
+  localparam DLB_USER_LSB = 0;
+  localparam DLB_SYM_LSB = DLB_USER_LSB + MAC_USER_W;
+  localparam DLB_ZERO_LSB = DLB_SYM_LSB + MAC_OPS_W;
+  localparam DLB_SET_LSB = DLB_ZERO_LSB + 1;
+  localparam DLB_BEAT_LSB = DLB_SET_LSB + 1;
+
+  wire [NKR_BEAT_IDX_W-1:0] mac_dlb_beat = mac_dlb_head_q[DLB_BEAT_LSB+:NKR_BEAT_IDX_W];
+  wire mac_dlb_set = mac_dlb_head_q[DLB_SET_LSB];
+  wire mac_dlb_zero = mac_dlb_head_q[DLB_ZERO_LSB];
+  wire [MAC_OPS_W-1:0] mac_dlb_sym = mac_dlb_head_q[DLB_SYM_LSB+:MAC_OPS_W];
+  wire [MAC_USER_W-1:0] mac_dlb_user = mac_dlb_head_q[DLB_USER_LSB+:MAC_USER_W];
+  wire mac_dlb_tail_set = mac_dlb_tail_q[DLB_SET_LSB];
+  wire mac_dlb_tail_zero = mac_dlb_tail_q[DLB_ZERO_LSB];
+
+  reg [1:0] mac_dlb_count_d;
+
+  always @(*) begin
+    case ({
+      mac_dlb_push, mac_dl_go
+    })
+      2'b10:   mac_dlb_count_d = mac_dlb_count_q + DLB_ONE;
+      2'b01:   mac_dlb_count_d = mac_dlb_count_q - DLB_ONE;
+      default: mac_dlb_count_d = mac_dlb_count_q;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mac_dlb_count_q <= DLB_NONE;
+      mac_dl_ready    <= 1'b0;
+    end else begin
+      mac_dlb_count_q <= mac_dlb_count_d;
+      mac_dl_ready    <= mac_dlb_count_d != DLB_TWO;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mac_dl_go) begin
+      mac_dlb_head_q <= mac_dlb_tail_valid ? mac_dlb_tail_q : mac_dlb_in;
+    end else if (mac_dlb_push && !mac_dlb_head_valid) begin
+      mac_dlb_head_q <= mac_dlb_in;
+    end
+    if (mac_dlb_push && mac_dlb_head_valid && !mac_dl_go) begin
+      mac_dlb_tail_q <= mac_dlb_in;
+    end
+  end
+
+  // Sets that a waiting beat reads
+  wire [1:0] mac_dlb_uses;
+
+  genvar set;
+  generate
+    for (set = 0; set < 2; set = set + 1) begin : g_dlb_uses
+      assign mac_dlb_uses[set] = (mac_dlb_head_valid && !mac_dlb_zero && mac_dlb_set == set)
+          || (mac_dlb_tail_valid && !mac_dlb_tail_zero && mac_dlb_tail_set == set);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Downlink set drops
+  // --------------------------------------------------------------------------
+  // A downlink set leaves when dl frees it or when the next uplink load needs
+  // it. In the second case mac_dl_lost tells dl first, and the set is kept
+  // for one more cycle, because a beat that dl issued in the cycle of the
+  // notice still arrives. A dropped set turns FREE once no waiting beat uses
+  // it.
+  reg [1:0] mac_dl_drop_q;
+
+  wire mac_dl_freed = dl_mac_free && mac_dl_own_q[mac_dl_free_set]
+      && mac_state_q[mac_dl_free_set] == SET_READY;
+  wire mac_dl_revoke = mac_load_rd_valid && mac_dl_own_q[mac_load_set]
+      && mac_state_q[mac_load_set] == SET_READY && !mac_dl_drop_q[mac_load_set]
+      && !(mac_dl_freed && mac_dl_free_set == mac_load_set);
+  wire [1:0] mac_dl_drop_mark;
+  wire [1:0] mac_dl_drop_now;
+
+  generate
+    for (set = 0; set < 2; set = set + 1) begin : g_drop
+      assign mac_dl_drop_mark[set] = (mac_dl_revoke && mac_load_set == set)
+          || (mac_dl_freed && mac_dl_free_set == set);
+      assign mac_dl_drop_now[set] = (mac_dl_drop_q[set] || (mac_dl_freed && mac_dl_free_set == set))
+          && !mac_dlb_uses[set] && !(mac_dl_lost && mac_dl_lost_set == set);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Idle uplink set
   // --------------------------------------------------------------------------
   // The newest uplink run keeps its set until the next run's first RE leaves
@@ -387,8 +495,6 @@ module nkr_mac_front #(
   // --------------------------------------------------------------------------
   // Set state updates
   // --------------------------------------------------------------------------
-  wire mac_load_steals = mac_load_pop && mac_dl_own_q[mac_load_set];
-
   integer set_idx;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,14 +504,15 @@ module nkr_mac_front #(
         mac_status_q[set_idx] <= NKR_LD_OK;
       end
       mac_dl_own_q     <= 2'b00;
+      mac_dl_drop_q    <= 2'b00;
       mac_dl_ld_done   <= 1'b0;
       mac_dl_ld_status <= NKR_LD_OK;
       mac_dl_lost      <= 1'b0;
       mac_dl_lost_set  <= 1'b0;
     end else begin
       mac_dl_ld_done <= wgen_mac_dl_done;
-      mac_dl_lost    <= mac_load_steals;
-      if (mac_load_steals) begin
+      mac_dl_lost    <= mac_dl_revoke;
+      if (mac_dl_revoke) begin
         mac_dl_lost_set <= mac_load_set;
       end
       if (wgen_mac_dl_done) begin
@@ -442,10 +549,14 @@ module nkr_mac_front #(
         mac_state_q[wgen_mac_dl_set]  <= mac_dl_done_ok ? SET_READY : SET_FREE;
         mac_dl_own_q[wgen_mac_dl_set] <= mac_dl_done_ok;
       end
-      if (dl_mac_free && mac_dl_own_q[mac_dl_free_set] && mac_state_q[mac_dl_free_set] == SET_READY
-          && !(mac_load_pop && mac_load_set == mac_dl_free_set)) begin
-        mac_state_q[mac_dl_free_set]  <= SET_FREE;
-        mac_dl_own_q[mac_dl_free_set] <= 1'b0;
+      for (set_idx = 0; set_idx < 2; set_idx = set_idx + 1) begin
+        if (mac_dl_drop_now[set_idx]) begin
+          mac_state_q[set_idx]   <= SET_FREE;
+          mac_dl_own_q[set_idx]  <= 1'b0;
+          mac_dl_drop_q[set_idx] <= 1'b0;
+        end else if (mac_dl_drop_mark[set_idx]) begin
+          mac_dl_drop_q[set_idx] <= 1'b1;
+        end
       end
     end
   end
@@ -453,23 +564,28 @@ module nkr_mac_front #(
   // --------------------------------------------------------------------------
   // Issue: detection beat, else weight-generation row, else precoding beat
   // --------------------------------------------------------------------------
+  // Waiting beats of a set that the next uplink load needs go first. They
+  // take at most two cycles from detection, and the load would otherwise
+  // wait behind every RE of the running uplink run.
   reg mac_up_q;
   reg [NKR_BEAT_IDX_W-1:0] mac_beat_q;
 
+  wire mac_dl_weights = mac_dlb_zero
+      || (mac_state_q[mac_dlb_set] == SET_READY && mac_dl_own_q[mac_dlb_set]);
+  wire mac_dl_first = mac_up_q && mac_dlb_head_valid && mac_dl_weights && mac_load_rd_valid
+      && mac_dl_drop_q[mac_load_set] && mac_dlb_uses[mac_load_set];
   wire mac_head_weights = mac_head_noload || (mac_state_q[mac_head_set] == SET_READY
       && !mac_dl_own_q[mac_head_set] && mac_owner_q[mac_head_set] == mac_head_run);
-  wire mac_det_go = mac_side_rd_valid && mac_data_rd_valid && mac_head_weights;
+  wire mac_det_go = mac_side_rd_valid && mac_data_rd_valid && mac_head_weights && !mac_dl_first;
   wire mac_re_end = mac_beat_q == BEAT_LAST;
-  wire mac_gen_go = mac_up_q && !mac_det_go && wgen_mac_row_valid;
-  wire mac_dl_weights = dl_mac_zero
-      || (mac_state_q[dl_mac_set] == SET_READY && mac_dl_own_q[dl_mac_set]);
-  wire mac_dl_go = mac_dl_ready && dl_mac_valid;
+  wire mac_gen_go = mac_up_q && !mac_det_go && !mac_dl_first && wgen_mac_row_valid;
   wire [NKR_LD_W-1:0] mac_head_status = mac_head_noload ? NKR_LD_OK : mac_status_q[mac_head_set];
 
-  assign mac_data_pop       = mac_det_go;
-  assign mac_side_pop       = mac_det_go && mac_re_end;
-  assign mac_wgen_row_ready = mac_up_q && !mac_det_go;
-  assign mac_dl_ready       = mac_up_q && !mac_det_go && !wgen_mac_row_valid && mac_dl_weights;
+  assign mac_data_pop = mac_det_go;
+  assign mac_side_pop = mac_det_go && mac_re_end;
+  assign mac_wgen_row_ready = mac_up_q && !mac_det_go && !mac_dl_first;
+  assign mac_dl_go          = mac_dl_first || (mac_up_q && !mac_det_go && !wgen_mac_row_valid
+      && mac_dlb_head_valid && mac_dl_weights);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -528,11 +644,11 @@ module nkr_mac_front #(
       mac_op_s0   <= wgen_mac_row_data;
       mac_zero_s0 <= 1'b0;
     end else if (mac_dl_go) begin
-      mac_op_s0   <= dl_mac_sym;
-      mac_beat_s0 <= dl_mac_beat;
-      mac_set_s0  <= dl_mac_set;
-      mac_zero_s0 <= dl_mac_zero;
-      mac_user_s0 <= dl_mac_user;
+      mac_op_s0   <= mac_dlb_sym;
+      mac_beat_s0 <= mac_dlb_beat;
+      mac_set_s0  <= mac_dlb_set;
+      mac_zero_s0 <= mac_dlb_zero;
+      mac_user_s0 <= mac_dlb_user;
     end
   end
 

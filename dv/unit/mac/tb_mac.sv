@@ -1062,6 +1062,13 @@ module tb_mac
     // E: precoding values, with weight generation and saturation
     // ------------------------------------------------------------------------
     gen_a = make_generation(6, 30, 30);
+    // A draw without a refused bundle leaves the zero path of precoding
+    // unexercised, so the first bundle is refused then
+    begin
+      automatic bit refused = 1'b0;
+      for (int b = 0; b < 6; b++) refused |= bundles[bundle_key(gen_a, b)].status != LD_OK;
+      if (!refused) bundles[bundle_key(gen_a, 0)].status = LD_INVALID;
+    end
     dl_percent = 70;
     load_ready_percent = 60;
     load_gap_percent = 20;
