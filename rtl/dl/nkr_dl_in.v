@@ -101,13 +101,24 @@ module nkr_dl_in #(
     end
   endfunction
 
-  reg dl_up_q;
+  // The configuration is registered, so no input reaches a ready output in
+  // the same cycle
+  reg       dl_up_q;
+  reg       dl_root_q;
+  reg       dl_en_q;
+  reg [1:0] dl_child_en_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dl_up_q <= 1'b0;
+      dl_up_q       <= 1'b0;
+      dl_root_q     <= 1'b0;
+      dl_en_q       <= 1'b0;
+      dl_child_en_q <= 2'b00;
     end else begin
-      dl_up_q <= 1'b1;
+      dl_up_q       <= 1'b1;
+      dl_root_q     <= cfg_root;
+      dl_en_q       <= cfg_dl_en;
+      dl_child_en_q <= cfg_child_en;
     end
   end
 
@@ -164,7 +175,7 @@ module nkr_dl_in #(
   reg  [    HALF_W-1:0] dl_fr_low_q;
 
   wire                  dl_fr_final = dl_fr_beat_q == 2'd2 && !dl_fr_skip_q;
-  wire                  dl_lnk_on = dl_up_q && cfg_dl_en && !cfg_root;
+  wire                  dl_lnk_on = dl_up_q && dl_en_q && !dl_root_q;
 
   assign dl_up_dl_ready = dl_lnk_on && (!dl_fr_final || dl_r0_free);
 
@@ -201,7 +212,7 @@ module nkr_dl_in #(
   end
 
   // Root intake
-  assign dl_in_tready = dl_up_q && cfg_dl_en && cfg_root && dl_r0_free;
+  assign dl_in_tready = dl_up_q && dl_en_q && dl_root_q && dl_r0_free;
 
   wire dl_axi_re = dl_in_tvalid && dl_in_tready;
   wire dl_take = dl_axi_re || dl_lnk_re;
@@ -333,7 +344,7 @@ module nkr_dl_in #(
   reg  [DLF_USED_W-1:0] dl_dn_head_q;
   reg  [NKR_BEAT_W-1:0] dl_dn_re_q;
 
-  wire                  dl_dn_on = cfg_root && cfg_child_en != 2'b00;
+  wire                  dl_dn_on = dl_root_q && dl_child_en_q != 2'b00;
   wire                  dl_dn_fire = dl_dn_valid && lnk_dn_dl_ready;
   wire                  dl_dn_end = dl_dn_fire && dl_dn_beat_q == 2'd2;
 
