@@ -121,6 +121,29 @@ module nkr_dl_out #(
   end
 
   // ==========================================================================
+  // Coefficients of the next beat
+  // ==========================================================================
+  // The array returns the beats in issue order, and dl issues them 0 to
+  // NKR_BEATS - 1 in turn, so the next beat is known a cycle ahead and each
+  // lane takes its coefficient from a register. A write that lands at the
+  // same edge is passed on, so a beat sees the table of its own cycle.
+  localparam [NKR_BEAT_IDX_W-1:0] BEAT_ZERO = 0;
+  localparam [NKR_BEAT_IDX_W-1:0] BEAT_ONE = 1;
+
+  reg [NKR_BEAT_IDX_W-1:0] dl_next_beat_q;
+  wire [NKR_BEAT_IDX_W-1:0] dl_after_beat = (mac_dl_beat == BEAT_LAST) ? BEAT_ZERO
+      : mac_dl_beat + BEAT_ONE;
+  wire [NKR_BEAT_IDX_W-1:0] dl_coef_beat = mac_dl_valid ? dl_after_beat : dl_next_beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_next_beat_q <= BEAT_ZERO;
+    end else begin
+      dl_next_beat_q <= dl_coef_beat;
+    end
+  end
+
+  // ==========================================================================
   // Lanes: c2 products, c3 complex sum with rounding, then clamp
   // ==========================================================================
   wire [NKR_BEAT_W-1:0] dl_out_data;
@@ -129,16 +152,25 @@ module nkr_dl_out #(
   genvar lane;
   generate
     for (lane = 0; lane < NKR_LANES; lane = lane + 1) begin : g_lane
-      reg [31:0] dl_coef;
-      integer    beat;
+      reg     [31:0] dl_coef_next;
+      reg     [31:0] dl_coef;
+      integer        beat;
 
       always @(*) begin
-        dl_coef = 32'd0;
+        dl_coef_next = 32'd0;
         for (beat = 0; beat < NKR_BEATS; beat = beat + 1) begin
-          if (mac_dl_beat == beat[NKR_BEAT_IDX_W-1:0]) begin
-            dl_coef = dl_cal_q[16*beat+lane];
+          if (dl_coef_beat == beat[NKR_BEAT_IDX_W-1:0]) begin
+            if (dl_cal_write && {{(32 - NKR_ANT_W) {1'b0}}, seq_cal_addr} == 16 * beat + lane) begin
+              dl_coef_next = seq_cal_wdata;
+            end else begin
+              dl_coef_next = dl_cal_q[16*beat+lane];
+            end
           end
         end
+      end
+
+      always @(posedge clk) begin
+        dl_coef <= dl_coef_next;
       end
 
       nkr_dl_lane u_lane (
