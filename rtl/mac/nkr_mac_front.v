@@ -354,7 +354,9 @@ module nkr_mac_front #(
   // Two beats wait here for the array, so mac_dl_ready is a register and
   // neither the beat's set nor a weight row reaches it. dl issues a beat
   // only for a set that it holds READY, and mac keeps such a set until no
-  // waiting beat uses it.
+  // waiting beat uses it. mac_dl_ready stays low in the cycle after a
+  // detection beat, so beats seldom wait behind detection, where a set that
+  // an uplink load takes back would have to drain them.
   localparam DLB_W = NKR_BEAT_IDX_W + 2 + MAC_OPS_W + MAC_USER_W;
   localparam [1:0] DLB_NONE = 2'd0;
   localparam [1:0] DLB_ONE = 2'd1;
@@ -365,6 +367,8 @@ module nkr_mac_front #(
   reg  [DLB_W-1:0] mac_dlb_tail_q;
 
   wire             mac_dl_go;
+
+  wire             mac_det_go;
   wire             mac_dlb_push = dl_mac_valid && mac_dl_ready;
   wire [DLB_W-1:0] mac_dlb_in = {dl_mac_beat, dl_mac_set, dl_mac_zero, dl_mac_sym, dl_mac_user};
   wire             mac_dlb_head_valid = mac_dlb_count_q != DLB_NONE;
@@ -403,7 +407,7 @@ module nkr_mac_front #(
       mac_dl_ready    <= 1'b0;
     end else begin
       mac_dlb_count_q <= mac_dlb_count_d;
-      mac_dl_ready    <= mac_dlb_count_d != DLB_TWO;
+      mac_dl_ready    <= mac_dlb_count_d != DLB_TWO && !mac_det_go;
     end
   end
 
@@ -576,7 +580,7 @@ module nkr_mac_front #(
       && mac_dl_drop_q[mac_load_set] && mac_dlb_uses[mac_load_set];
   wire mac_head_weights = mac_head_noload || (mac_state_q[mac_head_set] == SET_READY
       && !mac_dl_own_q[mac_head_set] && mac_owner_q[mac_head_set] == mac_head_run);
-  wire mac_det_go = mac_side_rd_valid && mac_data_rd_valid && mac_head_weights && !mac_dl_first;
+  assign mac_det_go = mac_side_rd_valid && mac_data_rd_valid && mac_head_weights && !mac_dl_first;
   wire mac_re_end = mac_beat_q == BEAT_LAST;
   wire mac_gen_go = mac_up_q && !mac_det_go && !mac_dl_first && wgen_mac_row_valid;
   wire [NKR_LD_W-1:0] mac_head_status = mac_head_noload ? NKR_LD_OK : mac_status_q[mac_head_set];
