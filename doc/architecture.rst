@@ -449,8 +449,13 @@ place, then writes the slot's metadata and marks it valid. It also loads the
 weights of each data RE's bundle through load port ld0 into the array's
 shadow weight registers ahead of the RE, and the weights of each downlink run
 through load port ld1. Both loaders write the sets through one quad port,
-because the store returns at most one read a cycle. The metadata of a
-downlink load goes to dl on ``wgen_dl_meta`` and not into the set.
+because the store returns at most one read a cycle. wgen registers the
+store's read data and metadata before this port, so the quads reach a set one
+cycle after the store returns them. The load's done still leaves one cycle
+after the last quad arrives, and the set turns READY at the edge that writes
+that quad, which is early enough because the array reads a set only in the
+cycle after an issue. The metadata of a downlink load goes to dl on
+``wgen_dl_meta`` and not into the set.
 
 wgen counts the body beats of every inverse frame. A frame whose last beat
 comes early, or whose expected final beat lacks last, marks its context cut.
@@ -466,8 +471,9 @@ mac takes the data REs from ing and hands one result per RE to post:
 ``mac_re_tag``, ``mac_re_gen``, ``mac_re_bundle``, ``mac_re_flags[16]`` and
 ``mac_re_meta[NKR_META_W]``. There is no backpressure on this interface.
 
-mac takes precoding beats from dl and returns the lane sums s_a five cycles
-after the beat is accepted, in order and without backpressure:
+mac takes precoding beats from dl into two beat registers and returns the
+lane sums s_a five cycles after a beat leaves them for the array, in order
+and without backpressure:
 ``mac_dl_valid``, ``mac_dl_beat``, ``mac_dl_user[48]`` (passed through) and
 ``mac_dl_sum`` (lane i at ``[82i+81:82i]`` as {Q, I}, 41 bits each).
 
@@ -515,12 +521,12 @@ mac_dl_ld_set            1                   mac     set given with the handshak
 mac_dl_ld_done           1                   mac     load finished
 mac_dl_ld_status         NKR_LD_W            mac     NKR_LD_* of the load
 wgen_dl_meta             NKR_META_W          wgen    metadata of the last OK load
-mac_dl_lost              1                   mac     a set was taken back
+mac_dl_lost              1                   mac     a set is taken back
 mac_dl_lost_set          1                   mac     that set, with mac_dl_lost
 dl_mac_free              1                   dl      a run has left its set
 dl_mac_free_set          1                   dl      that set, with dl_mac_free
 dl_mac_valid             1                   dl      precoding beat
-mac_dl_ready             1                   mac
+mac_dl_ready             1                   mac     a beat register is free, from a register
 dl_mac_beat              NKR_BEAT_IDX_W      dl
 dl_mac_set               1                   dl
 dl_mac_zero              1                   dl      beat without weights
@@ -534,8 +540,34 @@ mac registers a downlink load and forwards it to wgen on ``mac_wgen_dl_*``
 have the meaning of the uplink load ports. ``mac_dl_ld_ready`` does not
 depend on ``wgen_mac_dl_ready``. The register is never full when mac takes a
 load, because only one downlink load is in flight at a time.
-``mac_dl_ready`` is high only for a beat with ``dl_mac_zero`` or for the set
-that the downlink holds with its load finished.
+
+``mac_dl_ready`` is a register that is high while one of the two beat
+registers is free and no detection beat went to the array in the previous
+cycle, so it depends neither on the beat's set nor on the weight-generation
+rows, and beats seldom wait behind detection. dl offers a beat only with ``dl_mac_zero`` or for a
+run whose load has finished, and mac keeps a downlink set until no waiting
+beat uses it. A waiting beat goes to the array when detection and the
+weight rows leave a cycle, as before, and with one RE in four cycles the
+registers pass one beat a cycle.
+
+A set leaves the downlink in two ways, listed below.
+
+=========================  ==================================================
+cause                      sequence
+=========================  ==================================================
+dl frees it                ``dl_mac_free`` marks the set dropped, and it turns
+                           FREE once no waiting beat uses it
+uplink load needs it       mac raises ``mac_dl_lost`` for the set and marks it
+                           dropped. dl offers no beat for the set from the
+                           next cycle. A beat that dl offered in the cycle of
+                           the notice is still taken, so the set turns FREE
+                           at the earliest one cycle after the notice, once
+                           no waiting beat uses it. Its waiting beats go
+                           ahead of detection (two cycles at most), and the
+                           uplink load then takes the FREE set
+=========================  ==================================================
+
+An uplink load is asked for only into a FREE set.
 
 seq reaches the calibration table through ``seq_cal_req``, ``seq_cal_we``,
 ``seq_cal_addr`` and ``seq_cal_wdata``, held until ``dl_cal_ack``. A read
@@ -640,6 +672,8 @@ Weight store:
 * The downlink pin ports are ``dl_pin_bind_*`` (context, generation, answered
   two cycles later), ``dl_pin_unpin_*`` (context, bundle) and
   ``dl_pin_release_*`` (context). A bundle is loaded before it is unpinned.
+* dl applies ``cfg_root``, ``cfg_dl_en`` and ``cfg_child_en`` from the
+  following cycle on, because it registers them before its ready outputs.
 
 Array and weight generation:
 
@@ -651,8 +685,9 @@ Array and weight generation:
   generation and detection interleave without touching the weight sets. A
   bundle costs 16 + 64 array cycles of weight generation at 64 antennas.
 * The column of a row leaves the array seven cycles after the row is taken,
-  in order. ``wgen_mac_ld_done`` follows the last quad of a load by one cycle
-  and never carries WAIT.
+  in order. ``wgen_mac_ld_done`` comes in the cycle in which the last quad
+  of a load is on ``wgen_mac_quad_*``, so the set turns READY at the edge
+  that writes that quad. It never carries WAIT.
 * mac maps the bundle flags EST_SAT, ILL_COND, NEAR_SING and WEIGHT_SAT to the
   RE flags.
 
@@ -918,6 +953,11 @@ cycles more than planned. Each hop up adds about 100 cycles from tag beat to
 tag beat, 49 of them on the line, and the merged frame of 56 beats takes 71
 cycles to enter inv at the root. Each hop down adds about 95 cycles. inv and
 wgen are faster than planned.
+
+The budget ends at the metadata write that marks the bundle valid, which the
+register on the store's read data and metadata in wgen does not touch. That
+register also adds no cycle to the time at which a loaded set turns READY in
+the array (section 4.7), so it adds nothing to the weight budget.
 
 A single chip needs about 520 cycles. inv accepts one bundle every 80 cycles,
 faster than the 96-cycle bundle period of 2-PRB bundles, so a delay drains.

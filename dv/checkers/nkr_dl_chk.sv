@@ -39,6 +39,8 @@ module nkr_dl_chk #(
     input logic                    mac_dl_ready,
     input logic                    dl_mac_zero,
     input logic                    mac_dl_valid,
+    input int                      mac_dl_beat,
+    input int                      next_beat,
     input logic                    seq_cal_req,
     input logic                    dl_cal_ack,
     input logic [NKR_ANTENNAS-1:0] dl_sat_inc,
@@ -64,7 +66,7 @@ module nkr_dl_chk #(
   // random power-up state. reset_seen is checker state with its own initial
   // value, so it does not depend on the initial-state randomization.
   /* verilator lint_off PROCASSINIT */
-  bit reset_seen = 1'b0;
+  bit   reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   logic in_reset_q;
@@ -160,8 +162,13 @@ module nkr_dl_chk #(
     else in_flight <= in_flight + int'(dl_mac_valid && mac_dl_ready) - int'(mac_dl_valid);
   end
 
+  // Two beat registers in mac and five pipeline stages
   a_no_beat_lost :
-  assert property (@(posedge clk) disable iff (checks_off) in_flight >= 0 && in_flight <= 6);
+  assert property (@(posedge clk) disable iff (checks_off) in_flight >= 0 && in_flight <= 7);
+
+  // The lane coefficients are chosen a cycle ahead for the next beat in turn
+  a_beats_in_turn :
+  assert property (@(posedge clk) disable iff (checks_off) mac_dl_valid |-> mac_dl_beat == next_beat);
 
   // --------------------------------------------------------------------------
   // Cover points
@@ -209,7 +216,7 @@ bind nkr_dl nkr_dl_chk #(
 ) u_dl_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .cfg_root            (cfg_root),
+    .cfg_root            (u_in.dl_root_q),
     .dl_in_tvalid        (dl_in_tvalid),
     .dl_in_tready        (dl_in_tready),
     .dl_in_tlast         (dl_in_tlast),
@@ -239,6 +246,8 @@ bind nkr_dl nkr_dl_chk #(
     .mac_dl_ready        (mac_dl_ready),
     .dl_mac_zero         (dl_mac_zero),
     .mac_dl_valid        (mac_dl_valid),
+    .mac_dl_beat         (int'(mac_dl_beat)),
+    .next_beat           (int'(u_out.dl_next_beat_q)),
     .seq_cal_req         (seq_cal_req),
     .dl_cal_ack          (dl_cal_ack),
     .dl_sat_inc          (dl_sat_inc),
