@@ -411,10 +411,10 @@ the fix and the test or run that covers each.
        on the path from ``dl_mac_set`` to ``mac_dl_ready`` through mac, and
        wgen by -35 ps on its feed-through of the store's read data.
      - high
-     - Not fixed in this release. The inv path needs the FIFO read and the
-       compare tree in separate cycles. The mac and wgen paths cross the
-       unit between two ports that each carry the half-period budget, and
-       need a budget of their own or a register at one end.
+     - inv is not fixed in this release, because its path needs the FIFO
+       read and the compare tree in separate cycles. The mac and wgen paths
+       crossed the unit between two ports that each carry the half-period
+       budget, and each now has a register at one end (C-18 and C-19).
      - make synth-inv, make synth-mac, make synth-wgen (known issues,
        section 3).
    * - C-15
@@ -450,3 +450,54 @@ the fix and the test or run that covers each.
      - make gate-netlist; make gate-sim with gram and dl, ing and post,
        and seq, wst and wgen as gates (72 of 72 REs equal to the model);
        make gate-x with every unit but mac as gates.
+   * - C-18
+     - ``mac_dl_ready`` was decoded from ``dl_mac_set``, ``dl_mac_zero``
+       and ``wgen_mac_row_valid``, three ports that carry the half-period
+       budget or take a register late in the cycle, so mac missed setup by
+       -201 ps from ``dl_mac_set`` to ``mac_dl_ready``.
+     - high
+     - mac takes downlink beats into two beat registers, and
+       ``mac_dl_ready`` is a register that is high while one is free. A
+       downlink set that an uplink load needs is announced on
+       ``mac_dl_lost`` first and freed once no waiting beat uses it, and
+       its waiting beats go ahead of detection.
+     - make test-mac (6 of 6, no input stall in the arbitration phase at
+       64 antennas), make test-dl (4 of 4, 4.00 cycles an RE at 64
+       antennas) and the top-level downlink tests on a16_l4_c1 and
+       a64_l16_c1. make synth-mac on this RTL did not finish in this
+       release (known issues, section 3).
+   * - C-19
+     - wgen passed the store's read data and metadata to the array through
+       one buffer, between two ports with the half-period budget, and
+       missed setup by -35 ps.
+     - medium
+     - wgen registers the quads and the uplink metadata after the mux of
+       its two loaders. The load's done keeps its time, so a set still
+       turns READY at the edge that writes its last quad, and the weight
+       budget is unchanged.
+     - make test-wgen (6 of 6) and the top-level uplink tests on
+       a64_l16_c1. make synth-wgen on this RTL did not finish in this
+       release (known issues, section 3).
+   * - C-20
+     - The configuration inputs of dl (``cfg_root``, ``cfg_dl_en`` and
+       ``cfg_child_en``) reached ``dl_in_tready`` and ``dl_up_dl_ready``
+       without a register, the only paths from an input to an output of
+       mac, wgen and dl besides the weight-store loop and C-18.
+     - low
+     - dl registers the three inputs and applies them one cycle later.
+     - A search of the elaborated RTL of nkr_top for paths from a unit
+       input to a unit output through no flip-flop (not a make target),
+       which found none in mac, wgen and dl after the change; make test-dl
+       and the top-level downlink tests.
+   * - C-21
+     - The calibration coefficient of each antenna lane was selected by
+       ``mac_dl_beat`` in nkr_dl_out after its last register, so a layout
+       of nkr_dl_lane alone, which times that input as registered, was
+       optimistic.
+     - low
+     - Each lane takes its coefficient from a register loaded a cycle
+       ahead for the next beat, because the array returns the beats in
+       turn. A calibration write at the same edge is passed on, so a beat
+       still sees the table of its own cycle. The bound checker asserts
+       the beat order.
+     - make test-dl, make test-dl_calib.

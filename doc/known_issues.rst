@@ -19,9 +19,10 @@ The features below are not built or not yet shown at the top level.
 feature                                     state
 ==========================================  ==========================================
 make synth on the full design               every unit has a full-size row on this
-                                            release's RTL, and inv, mac and wgen
-                                            miss setup (section 3, README,
-                                            Synthesis)
+                                            release's RTL except mac and wgen,
+                                            whose runs on their last RTL did not
+                                            finish, and inv misses setup
+                                            (section 3, README, Synthesis)
 make pnr                                    eleven layouts finished on this
                                             release with no negative slack and no
                                             route DRC, seq whole at full size, a
@@ -63,17 +64,17 @@ setup of inv at full size                 -304 ps from the elastic FIFO read of
                                           the 24x24 multiplies of the update
                                           lanes of each elimination step, after
                                           two attempts (``make synth-inv``)
-setup of mac at full size                 -201 ps from ``dl_mac_set`` to
-                                          ``mac_dl_ready``, a path through mac
-                                          between two ports that carry the
-                                          half-period budget, so it has no
-                                          time in mac (``make synth-mac``)
-setup of wgen at full size                -35 ps from the weight-store read data
-                                          and metadata, which wgen passes to the
-                                          array through one buffer, for the same
-                                          reason as mac, since the refreshed
-                                          port list gives them the half-period
-                                          budget (``make synth-wgen``)
+setup of mac and wgen at full size        not measured on this release's RTL.
+                                          The paths of the previous RTL's
+                                          misses (mac -201 ps from
+                                          ``dl_mac_set`` to ``mac_dl_ready``,
+                                          wgen -35 ps from the store's read
+                                          data to the array) no longer exist,
+                                          because ``mac_dl_ready`` and wgen's
+                                          quads and metadata are registered,
+                                          but ``make synth-mac`` and ``make
+                                          synth-wgen`` on this RTL did not
+                                          finish in time on a loaded machine
 wst unit test, build 1 (wst:1:1 and       a bundle of a superseded generation
 wst:1:2)                                  is freed as soon as it turns valid, so
                                           the uplink load that waits on it gets
@@ -194,8 +195,7 @@ are not fixed in this release.
   nkr_inv_stage are driven through logic after their last register, but
   ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
   optimistic for a layout of those modules alone. The same holds for the
-  coefficient input of nkr_dl_lane, which dl_out selects over the beats,
-  the operands of nkr_inv_upd, which nkr_inv_stage selects from its row
+  operands of nkr_inv_upd, which nkr_inv_stage selects from its row
   registers, and the staged beats and descriptors that nkr_link_tx takes
   from a RAM read and multiplexers of the port.
 * ``syn/nkr.sdc`` gives the delays of unit ports against the ideal clock.
@@ -233,6 +233,15 @@ are not fixed in this release.
   This stalls the input only if the store does not grant weight loads in
   time, or for runs shorter than one load (framing-error fragments, backlogs
   draining above line rate at 16 or 32 antennas).
+* When an uplink load takes back a downlink set, the downlink beats that
+  wait in mac for that set go to the array ahead of detection, up to two
+  cycles each time. At 64 antennas detection at line rate has no spare
+  cycle, so these cycles are made up only from the 16-RE look-ahead buffer
+  and the gaps of the input.
+* The lane coefficients of dl are chosen a cycle ahead for the next beat in
+  turn. This relies on dl issuing the beats of every RE in order and mac
+  returning them in order, which the dl checker asserts
+  (``a_beats_in_turn``).
 * Weight generation costs 80 array cycles a bundle at 64 antennas, the same as
   inv's acceptance rate, because loading mu does not overlap the rows.
 * The weight-store proofs are bounded, at 16 cycles from reset (``make
