@@ -226,6 +226,12 @@ class.
 wst was run again on the RTL of 3a4edd1, after a slot was made to stay held
 while its bundle is in progress, and gave +110 ps where the RTL of 8cd8eb0
 gave +140 ps.
+The rows of mac, wgen and dl are of RTL older than this release's. mac now
+registers `mac_dl_ready`, wgen registers the store's read data and metadata
+before the array, and dl registers its configuration inputs and the lane
+coefficients, so the mac and wgen misses below are of paths that no longer
+exist. `make synth-mac` and `make synth-wgen` on the present RTL did not
+finish in time, and dl was not run again.
 
 The setup misses are the following.
 
