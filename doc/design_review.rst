@@ -451,21 +451,27 @@ the fix and the test or run that covers each.
        and seq, wst and wgen as gates (72 of 72 REs equal to the model);
        make gate-x with every unit but mac as gates.
    * - C-18
-     - ``mac_dl_ready`` was decoded from ``dl_mac_set``, ``dl_mac_zero``
-       and ``wgen_mac_row_valid``, three ports that carry the half-period
-       budget or take a register late in the cycle, so mac missed setup by
-       -201 ps from ``dl_mac_set`` to ``mac_dl_ready``.
+     - ``mac_dl_ready`` was decoded from the inputs ``dl_mac_set``,
+       ``dl_mac_zero`` and ``wgen_mac_row_valid``. ``dl_mac_set`` and
+       ``mac_dl_ready`` both carry the half-period budget, so mac missed
+       setup by -201 ps between them.
      - high
      - mac takes downlink beats into two beat registers, and
        ``mac_dl_ready`` is a register that is high while one is free. A
        downlink set that an uplink load needs is announced on
        ``mac_dl_lost`` first and freed once no waiting beat uses it, and
-       its waiting beats go ahead of detection.
+       its waiting beats go ahead of detection. ``mac_dl_ready`` is low in
+       the cycle after a detection beat, so that such beats are rare, which
+       at 64 antennas kept the input stall of the arbitration phase of
+       test-mac at zero (10 cycles without it).
      - make test-mac (6 of 6, no input stall in the arbitration phase at
        64 antennas), make test-dl (4 of 4, 4.00 cycles an RE at 64
-       antennas) and the top-level downlink tests on a16_l4_c1 and
-       a64_l16_c1. make synth-mac on this RTL did not finish in this
-       release (known issues, section 3).
+       antennas), and the runs of dl_bits, dl_calib, dl_overlap,
+       dl_layer_change and dl_bind_gap on a16_l4_c1 and a64_l16_c1 (15 of
+       15, dl_calib again taking 38 and 26 REs with the output held). The
+       tree runs of
+       tree_dl and dl_bind_gap were not run on this RTL. make synth-mac on
+       this RTL did not finish in this release (known issues, section 3).
    * - C-19
      - wgen passed the store's read data and metadata to the array through
        one buffer, between two ports with the half-period budget, and
@@ -475,9 +481,10 @@ the fix and the test or run that covers each.
        its two loaders. The load's done keeps its time, so a set still
        turns READY at the edge that writes its last quad, and the weight
        budget is unchanged.
-     - make test-wgen (6 of 6) and the top-level uplink tests on
-       a64_l16_c1. make synth-wgen on this RTL did not finish in this
-       release (known issues, section 3).
+     - make test-wgen (6 of 6), and uc1_short, smoke and backpressure on
+       a64_l16_c1 (5 of 5, weight ready within 570 cycles and no input
+       stall, as before). make synth-wgen on this RTL did not finish in
+       this release (known issues, section 3).
    * - C-20
      - The configuration inputs of dl (``cfg_root``, ``cfg_dl_en`` and
        ``cfg_child_en``) reached ``dl_in_tready`` and ``dl_up_dl_ready``
