@@ -483,8 +483,10 @@ the fix and the test or run that covers each.
        budget is unchanged.
      - make test-wgen (6 of 6), and uc1_short, smoke and backpressure on
        a64_l16_c1 (5 of 5, weight ready within 570 cycles and no input
-       stall, as before). make synth-wgen on this RTL did not finish in
-       this release (known issues, section 3).
+       stall, as before); make synth-wgen (setup at WC +135 ps at the
+       loop segment of ``wgen_wr_req``, register to register +891 ps, and
+       the store's read data no longer among the worst groups, hold not
+       read in this release).
    * - C-20
      - The configuration inputs of dl (``cfg_root``, ``cfg_dl_en`` and
        ``cfg_child_en``) reached ``dl_in_tready`` and ``dl_up_dl_ready``

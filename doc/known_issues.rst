@@ -19,9 +19,9 @@ The features below are not built or not yet shown at the top level.
 feature                                     state
 ==========================================  ==========================================
 make synth on the full design               every unit has a full-size row on this
-                                            release's RTL except mac and wgen,
-                                            whose runs on their last RTL did not
-                                            finish, and inv misses setup
+                                            release's RTL except mac, whose run
+                                            on its last RTL did not finish, and
+                                            inv misses setup
                                             (section 3, README, Synthesis)
 make pnr                                    eleven layouts finished on this
                                             release with no negative slack and no
@@ -64,17 +64,18 @@ setup of inv at full size                 -304 ps from the elastic FIFO read of
                                           the 24x24 multiplies of the update
                                           lanes of each elimination step, after
                                           two attempts (``make synth-inv``)
-setup of mac and wgen at full size        not measured on this release's RTL.
-                                          The paths of the previous RTL's
-                                          misses (mac -201 ps from
-                                          ``dl_mac_set`` to ``mac_dl_ready``,
-                                          wgen -35 ps from the store's read
-                                          data to the array) no longer exist,
-                                          because ``mac_dl_ready`` and wgen's
-                                          quads and metadata are registered,
-                                          but ``make synth-mac`` and ``make
-                                          synth-wgen`` on this RTL did not
-                                          finish in time on a loaded machine
+setup of mac at full size                 not measured on this release's RTL.
+                                          The path of the previous RTL's miss
+                                          (-201 ps from ``dl_mac_set`` to
+                                          ``mac_dl_ready``) no longer exists,
+                                          because ``mac_dl_ready`` is a
+                                          register, but ``make synth-mac`` on
+                                          this RTL did not finish in time on a
+                                          loaded machine
+hold of wgen at full size                 not measured on this release's RTL,
+                                          because the hold step of ``make
+                                          synth-wgen`` had not finished when
+                                          its setup figure (+135 ps) was read
 wst unit test, build 1 (wst:1:1 and       a bundle of a superseded generation
 wst:1:2)                                  is freed as soon as it turns valid, so
                                           the uplink load that waits on it gets
