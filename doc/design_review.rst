@@ -468,9 +468,9 @@ the fix and the test or run that covers each.
        64 antennas), make test-dl (4 of 4, 4.00 cycles an RE at 64
        antennas), and the runs of dl_bits, dl_calib, dl_overlap,
        dl_layer_change and dl_bind_gap on a16_l4_c1 and a64_l16_c1 (15 of
-       15, dl_calib again taking 38 and 26 REs with the output held). The
-       tree runs of
-       tree_dl and dl_bind_gap were not run on this RTL. make synth-mac on
+       15, dl_calib again taking 38 and 26 REs with the output held), and
+       dl_bind_gap and tree_pair on a16_l4_c2 (3 of 3). tree_dl and the
+       other tree builds were not run on this RTL. make synth-mac on
        this RTL did not finish in this release (known issues, section 3).
    * - C-19
      - wgen passed the store's read data and metadata to the array through
@@ -485,8 +485,8 @@ the fix and the test or run that covers each.
        a64_l16_c1 (5 of 5, weight ready within 570 cycles and no input
        stall, as before); make synth-wgen (setup at WC +135 ps at the
        loop segment of ``wgen_wr_req``, register to register +891 ps, and
-       the store's read data no longer among the worst groups, hold not
-       read in this release).
+       the store's read data no longer among the worst groups, hold at
+       BC -2 ps at a register file's write data as before).
    * - C-20
      - The configuration inputs of dl (``cfg_root``, ``cfg_dl_en`` and
        ``cfg_child_en``) reached ``dl_in_tready`` and ``dl_up_dl_ready``

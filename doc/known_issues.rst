@@ -72,10 +72,6 @@ setup of mac at full size                 not measured on this release's RTL.
                                           register, but ``make synth-mac`` on
                                           this RTL did not finish in time on a
                                           loaded machine
-hold of wgen at full size                 not measured on this release's RTL,
-                                          because the hold step of ``make
-                                          synth-wgen`` had not finished when
-                                          its setup figure (+135 ps) was read
 wst unit test, build 1 (wst:1:1 and       a bundle of a superseded generation
 wst:1:2)                                  is freed as soon as it turns valid, so
                                           the uplink load that waits on it gets

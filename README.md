@@ -231,8 +231,8 @@ registers `mac_dl_ready`, wgen registers the store's read data and metadata
 before the array, and dl registers its configuration inputs and the lane
 coefficients, so the mac and wgen misses below are of paths that no longer
 exist. `make synth-wgen` on the present RTL gave +135 ps setup at WC (at
-the loop segment of `wgen_wr_req`, register to register +891 ps), with its
-hold step not finished when this was written. `make synth-mac` on the
+the loop segment of `wgen_wr_req`, register to register +891 ps) and -2 ps
+hold at BC at a register file's write data. `make synth-mac` on the
 present RTL did not finish in time, and dl was not run again.
 
 The setup misses are the following.
