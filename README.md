@@ -226,6 +226,14 @@ class.
 wst was run again on the RTL of 3a4edd1, after a slot was made to stay held
 while its bundle is in progress, and gave +110 ps where the RTL of 8cd8eb0
 gave +140 ps.
+The rows of mac, wgen and dl are of RTL older than this release's. mac now
+registers `mac_dl_ready`, wgen registers the store's read data and metadata
+before the array, and dl registers its configuration inputs and the lane
+coefficients, so the mac and wgen misses below are of paths that no longer
+exist. `make synth-wgen` on the present RTL gave +135 ps setup at WC (at
+the loop segment of `wgen_wr_req`, register to register +891 ps) and -2 ps
+hold at BC at a register file's write data. `make synth-mac` on the
+present RTL did not finish in time, and dl was not run again.
 
 The setup misses are the following.
 
