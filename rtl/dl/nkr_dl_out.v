@@ -155,12 +155,15 @@ module nkr_dl_out #(
       reg     [31:0] dl_coef_next;
       reg     [31:0] dl_coef;
       integer        beat;
+      reg     [31:0] dl_coef_index;
 
       always @(*) begin
-        dl_coef_next = 32'd0;
+        dl_coef_next  = 32'd0;
+        dl_coef_index = 32'd0;
         for (beat = 0; beat < NKR_BEATS; beat = beat + 1) begin
           if (dl_coef_beat == beat[NKR_BEAT_IDX_W-1:0]) begin
-            if (dl_cal_write && {{(32 - NKR_ANT_W) {1'b0}}, seq_cal_addr} == 16 * beat + lane) begin
+            dl_coef_index = 16 * beat + lane;
+            if (dl_cal_write && {{(32 - NKR_ANT_W) {1'b0}}, seq_cal_addr} == dl_coef_index) begin
               dl_coef_next = seq_cal_wdata;
             end else begin
               dl_coef_next = dl_cal_q[16*beat+lane];
