@@ -130,6 +130,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ----------------------------------------------------------------------------
+# Clock tree
+# ----------------------------------------------------------------------------
+# Gives the unit-port delays of nkr.sdc against the built tree, before the
+# hold repair of the clock tree stage (nkr.sdc, Budgets).
+export PRE_CTS_TCL = $(NKR_ROOT)/syn/pnr_cts.tcl
+
+# ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40

@@ -10,10 +10,17 @@
 set clk_period  2035.0
 set pclk_period 10000.0
 
-create_clock -name clk -period $clk_period [get_ports clk]
+# The layout's clock tree hook (pnr_cts.tcl) sources this file a second time
+# with nkr_unit_reference set, and that pass gives the unit-port delays again
+# and nothing else.
+set reference_pass [info exists ::nkr_unit_reference]
+
+if {!$reference_pass} {
+  create_clock -name clk -period $clk_period [get_ports clk]
+}
 
 set has_pclk [expr {[llength [get_ports -quiet pclk]] > 0}]
-if {$has_pclk} {
+if {$has_pclk && !$reference_pass} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
 
   # The APB bridge crosses through synchronizers only
@@ -39,6 +46,23 @@ set apb_out_min  -100.0
 # gets 150 ps for clock-to-output and wire at the driving end and 150 ps for
 # wire and setup at the taking end, so nearly the whole period belongs to the
 # logic inside the unit.
+#
+# Unit-port delays are given against the clock as it reaches the registers,
+# because the register at the far end of the port sits on the same clock
+# tree. Against the port clock, a unit laid out alone failed hold at every
+# directly registered input by the insertion delay of its tree (119 to 140 ps
+# at WC, 69 to 83 ps at BC in the layout of dl_lane). While the clock is
+# ideal (synthesis, floorplan, placement) both are the same. After the clock
+# tree is built, the hook names a register clock pin of median insertion
+# delay, and the unit-port delays are given with it as -reference_pin, so
+# that they follow the tree at each corner. A virtual clock does not serve.
+# OpenROAD keeps it ideal, and set_clock_latency takes one value for every
+# corner, where the tree is about 55 ps later at WC than at BC. Chip and APB
+# ports keep the port clock, because their far end is outside the chip.
+set unit_reference {}
+if {$reference_pass} {
+  set unit_reference [list -reference_pin $::nkr_unit_reference]
+}
 set reg_in_max   150.0
 set reg_in_min   20.0
 set reg_out_max  150.0
@@ -110,13 +134,27 @@ set shared_ports {
   top_cnt              top_err
 }
 
+# Ports of modules laid out alone (make pnr) that the enclosing unit drives or
+# takes through logic, which make synth-ports does not see because they are
+# not unit ports. A name stays harmless once its port is registered.
+set module_ports {
+  cmac_re_next         cmac_im_next
+  out_valid
+  lane_coef_c0
+  a_re                 a_im                 a_exp                r_re
+  r_im                 r_exp                q_re                 q_im
+  q_exp                diag
+  stage_len            stage_last           stage_start          stage_crc
+  stage_data
+}
+
 proc port_base {port} {
   regsub {\[[0-9]+\]$} [get_full_name $port] {} base
   return $base
 }
 
 proc port_class {base} {
-  global chip_pattern apb_pattern shared_ports loop_requests loop_grants
+  global chip_pattern apb_pattern shared_ports module_ports loop_requests loop_grants
   if {[regexp $apb_pattern $base]} {
     return apb
   }
@@ -129,7 +167,7 @@ proc port_class {base} {
   if {[regexp $chip_pattern $base]} {
     return chip
   }
-  if {[lsearch -exact $shared_ports $base] >= 0} {
+  if {[lsearch -exact $shared_ports $base] >= 0 || [lsearch -exact $module_ports $base] >= 0} {
     return shared
   }
   return reg
@@ -140,10 +178,11 @@ proc port_class {base} {
 # ----------------------------------------------------------------------------
 foreach port [all_inputs -no_clocks] {
   set base [port_base $port]
-  if {[regexp $reset_pattern $base]} {
+  set class [port_class $base]
+  if {[regexp $reset_pattern $base] || ($reference_pass && $class in {apb chip})} {
     continue
   }
-  switch [port_class $base] {
+  switch $class {
     apb {
       set_input_delay -clock pclk -max $apb_in_max $port
       set_input_delay -clock pclk -min $apb_in_min $port
@@ -153,26 +192,30 @@ foreach port [all_inputs -no_clocks] {
       set_input_delay -clock clk -min $chip_in_min $port
     }
     shared {
-      set_input_delay -clock clk -max $half_period $port
-      set_input_delay -clock clk -min $reg_in_min  $port
+      set_input_delay -clock clk {*}$unit_reference -max $half_period $port
+      set_input_delay -clock clk {*}$unit_reference -min $reg_in_min  $port
     }
     request {
-      set_input_delay -clock clk -max $loop_launch $port
-      set_input_delay -clock clk -min $reg_in_min  $port
+      set_input_delay -clock clk {*}$unit_reference -max $loop_launch $port
+      set_input_delay -clock clk {*}$unit_reference -min $reg_in_min  $port
     }
     grant {
-      set_input_delay -clock clk -max [expr {$loop_launch + $loop_grant}] $port
-      set_input_delay -clock clk -min $reg_in_min $port
+      set_input_delay -clock clk {*}$unit_reference -max [expr {$loop_launch + $loop_grant}] $port
+      set_input_delay -clock clk {*}$unit_reference -min $reg_in_min $port
     }
     default {
-      set_input_delay -clock clk -max $reg_in_max $port
-      set_input_delay -clock clk -min $reg_in_min $port
+      set_input_delay -clock clk {*}$unit_reference -max $reg_in_max $port
+      set_input_delay -clock clk {*}$unit_reference -min $reg_in_min $port
     }
   }
 }
 
 foreach port [all_outputs] {
-  switch [port_class [port_base $port]] {
+  set class [port_class [port_base $port]]
+  if {$reference_pass && $class in {apb chip}} {
+    continue
+  }
+  switch $class {
     apb {
       set_output_delay -clock pclk -max $apb_out_max $port
       set_output_delay -clock pclk -min $apb_out_min $port
@@ -182,22 +225,26 @@ foreach port [all_outputs] {
       set_output_delay -clock clk -min $chip_out_min $port
     }
     shared {
-      set_output_delay -clock clk -max $half_period $port
-      set_output_delay -clock clk -min $reg_out_min $port
+      set_output_delay -clock clk {*}$unit_reference -max $half_period $port
+      set_output_delay -clock clk {*}$unit_reference -min $reg_out_min $port
     }
     request {
-      set_output_delay -clock clk -max [expr {$loop_grant + $loop_capture}] $port
-      set_output_delay -clock clk -min $reg_out_min $port
+      set_output_delay -clock clk {*}$unit_reference -max [expr {$loop_grant + $loop_capture}] $port
+      set_output_delay -clock clk {*}$unit_reference -min $reg_out_min $port
     }
     grant {
-      set_output_delay -clock clk -max $loop_capture $port
-      set_output_delay -clock clk -min $reg_out_min  $port
+      set_output_delay -clock clk {*}$unit_reference -max $loop_capture $port
+      set_output_delay -clock clk {*}$unit_reference -min $reg_out_min  $port
     }
     default {
-      set_output_delay -clock clk -max $reg_out_max $port
-      set_output_delay -clock clk -min $reg_out_min $port
+      set_output_delay -clock clk {*}$unit_reference -max $reg_out_max $port
+      set_output_delay -clock clk {*}$unit_reference -min $reg_out_min $port
     }
   }
+}
+
+if {$reference_pass} {
+  return
 }
 
 # Resets are asserted asynchronously and released through the reset
