@@ -383,14 +383,21 @@ $(SYNTH_DIR)/rows/%: $(FILELIST) flow_home FORCE
 	@paste -d ' ' $(call synth_report,$*)/synth_row.txt $(SYNTH_DIR)/$*.cost > $@
 
 # Unit ports driven through logic after their last register, which must be
-# exactly the shared ports of syn/nkr.sdc. Lists both and fails on a difference.
+# exactly the shared ports of syn/nkr.sdc, and every path through logic alone
+# from an input to an output of a unit, which is allowed only from a request
+# or grant of the weight-store loop to another. Lists both and fails on a
+# difference or on a path outside the loop.
 synth-ports: $(FILELIST) flow_home
 	@mkdir -p $(SYNTH_DIR)
 	@NKR_MACRO_LIBS="$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)" \
 	  NKR_PORTS_JSON=$(SYNTH_DIR)/ports.json \
 	  $(YOSYS) -q -l $(SYNTH_DIR)/ports.log -c syn/ports.tcl
-	@python3 syn/ports.py $(SYNTH_DIR)/ports.json syn/nkr.sdc > $(SYNTH_DIR)/ports.txt
-	@echo "synth-ports: $$(wc -l < $(SYNTH_DIR)/ports.txt) shared ports, as listed in syn/nkr.sdc"
+	@rm -f $(SYNTH_DIR)/paths.txt; status=0; python3 syn/ports.py $(SYNTH_DIR)/ports.json syn/nkr.sdc $(SYNTH_DIR)/paths.txt \
+	  > $(SYNTH_DIR)/ports.txt || status=1; \
+	  echo "synth-ports: $$(wc -l < $(SYNTH_DIR)/ports.txt) shared ports, compared with syn/nkr.sdc"; \
+	  echo "synth-ports: $$(wc -l < $(SYNTH_DIR)/paths.txt) input-to-output paths through logic," \
+	    "$$(grep -c 'outside the loop' $(SYNTH_DIR)/paths.txt) outside the weight-store loop"; \
+	  cat $(SYNTH_DIR)/paths.txt; exit $$status
 
 # ----------------------------------------------------------------------------
 # Layout
@@ -409,7 +416,9 @@ PNR_NAME   := $(PNR_UNIT)_$(PNR_BUILD)
 
 # A replicated module is laid out as PNR_UNIT=<unit>_<module>, on the module
 # itself (PNR_TOP_<name> with the parameters PNR_PARAMS_<name>) or on a top
-# of its own in syn/pnr_<name>.v, which is added to the file list.
+# of its own in syn/pnr_<name>.v, which is added to the file list. The tops
+# of link_rx and link_tx rename the line ports to the chip ports of link, so
+# that they get the chip budgets.
 PNR_TOP_che_dsp_lane     := nkr_che_dsp_lane
 PNR_TOP_che_est_comp     := nkr_che_est_comp
 PNR_TOP_che_resid_scale  := nkr_che_resid_scale
@@ -426,7 +435,6 @@ PNR_TOP_gram_read        := nkr_gram_read
 PNR_TOP_ing_align        := nkr_ing_align
 PNR_TOP_ing_fifo         := nkr_ing_fifo
 PNR_TOP_ing_frame        := nkr_ing_frame
-PNR_TOP_link_rx          := nkr_link_rx
 PNR_TOP_mac_round        := nkr_mac_round
 PNR_TOP_post_merge       := nkr_post_merge
 PNR_TOP_post_pack        := nkr_post_pack

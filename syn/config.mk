@@ -139,7 +139,16 @@ export PRE_CTS_TCL = $(NKR_ROOT)/syn/pnr_cts.tcl
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION ?= 40
+# A stage with many port bits for its cells needs a die whose edge holds a
+# pin position for each bit. At 40 % the die of wgen_ld (7,020 bits for
+# 3,767 cells) had 1,240 positions and that of gram_read (2,989 bits) 2,860,
+# and pin placement stopped on both. The positions grow with the square root
+# of the die area, so these two get the utilization that gives about 10 %
+# more positions than bits.
+NKR_PIN_UTILIZATION_nkr_wgen_ld   = 1
+NKR_PIN_UTILIZATION_nkr_gram_read = 30
+
+export CORE_UTILIZATION ?= $(or $(NKR_PIN_UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
