@@ -424,8 +424,7 @@ the fix and the test or run that covers each.
        (119 to 140 ps at WC). This stopped the layouts of wst, ing_align,
        link_tx and link_rx in the clock tree stage.
      - high
-     - Not fixed in this release. Unit-port delays given against a virtual
-       clock with the latency of the tree would remove it.
+     - Unit-port delays follow the clock tree in a layout (C-18).
      - make pnr PNR_UNIT=wst PNR_BUILD=16_4_2, and PNR_UNIT=ing_align,
        link_tx and link_rx at 64_16_273 (known issues, section 3).
    * - C-16
@@ -434,7 +433,9 @@ the fix and the test or run that covers each.
        the clock tree dummy load of wgen_in cannot be placed beside its 11
        RAM macros.
      - medium
-     - Not fixed in this release.
+     - ``syn/config.mk`` gives wgen_ld a utilization of 1 % and gram_read
+       30 %, for about 10 % more pin positions than port bits. The dummy
+       load of wgen_in is not fixed. Neither stage was laid out again.
      - make pnr PNR_UNIT=wgen_ld, gram_read and wgen_in at 64_16_273.
    * - C-17
      - nkr_top synthesized flat did not pass Yosys' first passes within
@@ -450,3 +451,18 @@ the fix and the test or run that covers each.
      - make gate-netlist; make gate-sim with gram and dl, ing and post,
        and seq, wst and wgen as gates (72 of 72 REs equal to the model);
        make gate-x with every unit but mac as gates.
+   * - C-18
+     - The port budgets of ``syn/nkr.sdc`` were given against the clock at
+       the port, so after clock tree synthesis a unit input was launched
+       the whole insertion delay (69 to 140 ps) ahead of the register that
+       takes it. Ports of laid-out modules that the enclosing unit drives
+       or takes through logic had the register budget.
+     - high
+     - The clock tree stage names the register clock pin of median
+       insertion delay (``syn/pnr_cts.tcl``), and every unit-port delay is
+       given again with it as the reference pin, so it follows the tree at
+       each corner. A virtual clock was not used, because OpenROAD keeps it
+       ideal and its latency is one figure for both corners. Chip and APB
+       ports keep the port clock. Synthesis and the stages before the tree
+       time as before. The module ports get the half-period budget by name.
+     - RESULTS

@@ -91,6 +91,14 @@ wst:1:2)                                  is freed as soon as it turns valid, so
                                           within CFG_BTO and the model detects
                                           every RE (listed in
                                           ``dv/tests/known_failures.txt``)
+``make synth-ports``                      34 paths through logic alone from a
+                                          unit input to a unit output outside
+                                          the weight-store request and grant
+                                          loop, in dl, gram, mac, post, seq,
+                                          wgen and wst, of which 11 start at a
+                                          configuration input (``cfg_*``) and
+                                          4 are the APB handshake of seq
+                                          (README, Synthesis)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
@@ -191,21 +199,23 @@ are not fixed in this release.
   pilot comes later than that, and ``make test-tree_reset_recover`` runs at
   CFG_BTO 4,096 with 24 bundles, so no test reaches it.
 * The outputs ``cmac_*_next`` of nkr_gram_cmac and ``out_valid`` of
-  nkr_inv_stage are driven through logic after their last register, but
-  ``syn/nkr.sdc`` gives them the register budgets of unit ports, which is
-  optimistic for a layout of those modules alone. The same holds for the
-  coefficient input of nkr_dl_lane, which dl_out selects over the beats,
-  the operands of nkr_inv_upd, which nkr_inv_stage selects from its row
-  registers, and the staged beats and descriptors that nkr_link_tx takes
-  from a RAM read and multiplexers of the port.
-* ``syn/nkr.sdc`` gives the delays of unit ports against the ideal clock.
-  In a unit laid out alone, every register that takes a unit input through
-  little logic then fails hold by the insertion delay of its clock tree
-  (119 to 140 ps at WC in the layout of dl_lane), which the chip does not
-  see because the driving register sits on the same tree. This stopped the
-  layouts of wst, ing_align, link_tx and link_rx in the clock tree stage.
-  Unit-port delays given against a virtual clock with the latency of the
-  tree would remove it, which is a change to the SDC that synthesis shares.
+  nkr_inv_stage are driven through logic after their last register, and so
+  are the coefficient input of nkr_dl_lane, the operands of nkr_inv_upd and
+  the staged beats and descriptors of nkr_link_tx on the side of the unit
+  that holds them. ``syn/nkr.sdc`` gives them the half-period budget by
+  name (``module_ports``), so their layouts are no longer optimistic. These
+  are ports of modules, not of units, so ``make synth-ports`` does not
+  compare the list with the RTL, and a module port that changes class must
+  be added or removed by hand.
+* Unit-port delays are given against the clock tree only in a layout, where
+  the clock tree stage names the register clock pin of median insertion
+  delay as the reference pin of every unit-port delay (``syn/pnr_cts.tcl``).
+  A unit port then meets its register with the skew of the tree between the
+  two, up to about 21 ps at WC in the layout of dl_lane, where it had met
+  it with the whole insertion delay. The register at the far end of the
+  port sits in another unit, whose depth in the chip's tree is not known
+  from a layout of one unit, so the reference stands for it and is not a
+  measurement of it.
 * The bind gap of the interface datasheet (section 4.6) is checked on one
   chip and on trees of two and four 16-antenna chips whose chips all take
   the pilot's beats in the same cycles. A child that takes its pilot later

@@ -7,7 +7,9 @@
 # wrapped here. The stage writes the new delays into 4_cts.sdc, from which
 # every later stage and the corner report read them.
 
-set nkr_sdc_file [file join [file dirname [file normalize [info script]]] nkr.sdc]
+# The hook is sourced inside a procedure of the flow, so its settings are
+# made global.
+set ::nkr_sdc_file [file join [file dirname [file normalize [info script]]] nkr.sdc]
 
 rename ::repair_timing_helper ::nkr_flow_repair_timing_helper
 
@@ -24,24 +26,43 @@ proc ::repair_timing_helper {args} {
 # The register clock pin of median insertion delay stands for the register
 # at the far end of each unit port. Its arrival is taken at each corner and
 # for early and late paths, so the skew of the tree is all that separates a
-# port from the register it meets.
+# port from the register it meets. Of the pins next to the median, one with
+# a plain name is taken, because the pin is named again in the SDC that the
+# stage writes, and a name with brackets must survive that.
 proc nkr_reference_unit_ports {} {
   set arrivals {}
   foreach pin [all_registers -clock_pins -clock [get_clocks clk]] {
     set arrival [get_property $pin arrival_max_rise]
     if {[string is double -strict $arrival]} {
-      lappend arrivals [list $arrival [get_full_name $pin]]
+      lappend arrivals [list $arrival [get_full_name $pin] $pin]
     }
   }
-  if {[llength $arrivals] == 0} {
+  set count [llength $arrivals]
+  if {$count == 0} {
     error "no register clock pin of clk for the unit-port delays"
   }
   set arrivals [lsort -real -index 0 $arrivals]
-  lassign [lindex $arrivals [expr {[llength $arrivals] / 2}]] latency name
+  set median [expr {$count / 2}]
+  set chosen [lindex $arrivals $median]
+  for {set step 0} {$step < $count} {incr step} {
+    set found 0
+    foreach index [list [expr {$median - $step}] [expr {$median + $step}]] {
+      if {$index >= 0 && $index < $count
+          && [regexp {^[A-Za-z0-9_./]+$} [lindex $arrivals $index 1]]} {
+        set chosen [lindex $arrivals $index]
+        set found 1
+        break
+      }
+    }
+    if {$found} {
+      break
+    }
+  }
+  lassign $chosen latency name pin
 
   puts [format "Unit-port delays against %s, %.1f ps late, of %d register clock pins from %.1f to %.1f ps" \
-    $name $latency [llength $arrivals] [lindex $arrivals 0 0] [lindex $arrivals end 0]]
-  set ::nkr_unit_reference [get_pins $name]
+    $name $latency $count [lindex $arrivals 0 0] [lindex $arrivals end 0]]
+  set ::nkr_unit_reference $pin
   uplevel #0 [list source $::nkr_sdc_file]
   report_clock_latency -clock [get_clocks clk]
 }
