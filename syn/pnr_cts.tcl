@@ -26,9 +26,7 @@ proc ::repair_timing_helper {args} {
 # The register clock pin of median insertion delay stands for the register
 # at the far end of each unit port. Its arrival is taken at each corner and
 # for early and late paths, so the skew of the tree is all that separates a
-# port from the register it meets. Of the pins next to the median, one with
-# a plain name is taken, because the pin is named again in the SDC that the
-# stage writes, and a name with brackets must survive that.
+# port from the register it meets.
 proc nkr_reference_unit_ports {} {
   set arrivals {}
   foreach pin [all_registers -clock_pins -clock [get_clocks clk]] {
@@ -42,23 +40,7 @@ proc nkr_reference_unit_ports {} {
     error "no register clock pin of clk for the unit-port delays"
   }
   set arrivals [lsort -real -index 0 $arrivals]
-  set median [expr {$count / 2}]
-  set chosen [lindex $arrivals $median]
-  for {set step 0} {$step < $count} {incr step} {
-    set found 0
-    foreach index [list [expr {$median - $step}] [expr {$median + $step}]] {
-      if {$index >= 0 && $index < $count
-          && [regexp {^[A-Za-z0-9_./]+$} [lindex $arrivals $index 1]]} {
-        set chosen [lindex $arrivals $index]
-        set found 1
-        break
-      }
-    }
-    if {$found} {
-      break
-    }
-  }
-  lassign $chosen latency name pin
+  lassign [lindex $arrivals [expr {$count / 2}]] latency name pin
 
   puts [format "Unit-port delays against %s, %.1f ps late, of %d register clock pins from %.1f to %.1f ps" \
     $name $latency $count [lindex $arrivals 0 0] [lindex $arrivals end 0]]
