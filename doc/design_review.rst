@@ -435,7 +435,7 @@ the fix and the test or run that covers each.
      - medium
      - ``syn/config.mk`` gives wgen_ld a utilization of 1 % and gram_read
        30 %, for about 10 % more pin positions than port bits. The dummy
-       load of wgen_in is not fixed. Neither stage was laid out again.
+       load of wgen_in is not fixed. None of the three was laid out again.
      - make pnr PNR_UNIT=wgen_ld, gram_read and wgen_in at 64_16_273.
    * - C-17
      - nkr_top synthesized flat did not pass Yosys' first passes within
@@ -465,4 +465,9 @@ the fix and the test or run that covers each.
        ideal and its latency is one figure for both corners. Chip and APB
        ports keep the port clock. Synthesis and the stages before the tree
        time as before. The module ports get the half-period budget by name.
-     - RESULTS
+     - make pnr PNR_UNIT=wst PNR_BUILD=16_4_2, whose clock tree stage
+       found 109 endpoints with hold violations (worst -18.0 ps, against
+       1,162 and -373.0 ps with the old SDC) and inserted 128 hold buffers
+       (routing not finished when this was written); make synth-seq, whose
+       row with the old and the new SDC is the same (+290 ps setup at WC,
+       -6 ps hold at BC).
