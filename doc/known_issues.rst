@@ -211,8 +211,10 @@ are not fixed in this release.
   the clock tree stage names the register clock pin of median insertion
   delay as the reference pin of every unit-port delay (``syn/pnr_cts.tcl``).
   A unit port then meets its register with the skew of the tree between the
-  two, up to about 21 ps at WC in the layout of dl_lane, where it had met
-  it with the whole insertion delay. The register at the far end of the
+  two, where it had met it with the whole insertion delay. In wst at 16_4_2
+  the register clock pins were reached 294 to 401 ps after the clock at WC
+  and the reference at 359 ps, and the clock tree stage repaired hold at
+  109 endpoints, worst -18.0 ps. The register at the far end of the
   port sits in another unit, whose depth in the chip's tree is not known
   from a layout of one unit, so the reference stands for it and is not a
   measurement of it.
