@@ -468,6 +468,8 @@ the fix and the test or run that covers each.
      - make pnr PNR_UNIT=wst PNR_BUILD=16_4_2, whose clock tree stage
        found 109 endpoints with hold violations (worst -18.0 ps, against
        1,162 and -373.0 ps with the old SDC) and inserted 128 hold buffers
-       (routing not finished when this was written); make synth-seq, whose
-       row with the old and the new SDC is the same (+290 ps setup at WC,
-       -6 ps hold at BC).
+       (detailed routing not finished when this was written); make
+       synth-seq, whose row with the old and the new SDC is the same
+       (+290 ps setup at WC, -6 ps hold at BC); make synth-wst on the RTL of
+       3a4edd1 (+110 ps and +8 ps, as with the old SDC); make synth-ports
+       for the input-to-output paths.
