@@ -424,8 +424,7 @@ the fix and the test or run that covers each.
        (119 to 140 ps at WC). This stopped the layouts of wst, ing_align,
        link_tx and link_rx in the clock tree stage.
      - high
-     - Not fixed in this release. Unit-port delays given against a virtual
-       clock with the latency of the tree would remove it.
+     - Unit-port delays follow the clock tree in a layout (C-29).
      - make pnr PNR_UNIT=wst PNR_BUILD=16_4_2, and PNR_UNIT=ing_align,
        link_tx and link_rx at 64_16_273 (known issues, section 3).
    * - C-16
@@ -434,7 +433,9 @@ the fix and the test or run that covers each.
        the clock tree dummy load of wgen_in cannot be placed beside its 11
        RAM macros.
      - medium
-     - Not fixed in this release.
+     - ``syn/config.mk`` gives wgen_ld a utilization of 1 % and gram_read
+       30 %, for about 10 % more pin positions than port bits. The dummy
+       load of wgen_in is not fixed. None of the three was laid out again.
      - make pnr PNR_UNIT=wgen_ld, gram_read and wgen_in at 64_16_273.
    * - C-17
      - nkr_top synthesized flat did not pass Yosys' first passes within
@@ -613,6 +614,28 @@ the fix and the test or run that covers each.
        still sees the table of its own cycle. The bound checker asserts
        the beat order.
      - make test-dl, make test-dl_calib.
+   * - C-29
+     - The port budgets of ``syn/nkr.sdc`` were given against the clock at
+       the port, so after clock tree synthesis a unit input was launched
+       the whole insertion delay (69 to 140 ps) ahead of the register that
+       takes it. Ports of laid-out modules that the enclosing unit drives
+       or takes through logic had the register budget.
+     - high
+     - The clock tree stage names the register clock pin of median
+       insertion delay (``syn/pnr_cts.tcl``), and every unit-port delay is
+       given again with it as the reference pin, so it follows the tree at
+       each corner. A virtual clock was not used, because OpenROAD keeps it
+       ideal and its latency is one figure for both corners. Chip and APB
+       ports keep the port clock. Synthesis and the stages before the tree
+       time as before. The module ports get the half-period budget by name.
+     - make pnr PNR_UNIT=wst PNR_BUILD=16_4_2, whose clock tree stage
+       found 109 endpoints with hold violations (worst -18.0 ps, against
+       1,162 and -373.0 ps with the old SDC) and inserted 128 hold buffers
+       (detailed routing not finished when this was written); make
+       synth-seq, whose row with the old and the new SDC is the same
+       (+290 ps setup at WC, -6 ps hold at BC); make synth-wst on the RTL of
+       3a4edd1 (+110 ps and +8 ps, as with the old SDC); make synth-ports
+       for the input-to-output paths.
 
 4. Review of the uplink hold
 ============================

@@ -74,21 +74,7 @@ setup of mac at full size                 not measured on this release's RTL.
                                           register, but ``make synth-mac`` on
                                           this RTL did not finish in time on a
                                           loaded machine
-``tree_hold_slots`` (a16_l4_c2, seed 1)   the root's down line to chip 1 is cut
-                                          for 36,672 cycles as in
-                                          ``tree_stall_pilot``, but over 273
-                                          PRBs the 136 inverse frames of pilot
-                                          A fill the port's replay window, so
-                                          the root's inverse output stays held
-                                          past the 18,545-cycle bound of the
-                                          inv checker's ``a_stall_ends`` about
-                                          20,000 cycles after A's first pilot
-                                          RE, before pilot B starts (listed in
-                                          ``dv/tests/known_failures.txt``).
-                                          A run with assertions off showed 18
-                                          bundles of B with NO_SLOT on each
-                                          chip (verification document,
-                                          section 5.6)
+SYNTH_PORTS_ROW
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
@@ -193,24 +179,24 @@ are not fixed in this release.
   slot. ``tree_slot_held`` reaches it on two chips, and a pilot of up to
   NKR_BUNDLES bundles then loses the bundles beyond the free slots for that
   slot.
-* The outputs ``cmac_*_next`` of nkr_gram_cmac are driven through logic
-  after their last register, but ``syn/nkr.sdc`` gives them the register
-  budgets of unit ports, which is optimistic for a layout of that module
-  alone. The same holds for the operands of nkr_inv_upd, which
-  nkr_inv_stage selects from its row registers, and the staged beats and
-  descriptors that nkr_link_tx takes from a RAM read and multiplexers of the
-  port. Registering the operands of nkr_inv_upd would add a cycle to each of
-  the 16 elimination steps, 16 of the 23 cycles by which the four-chip tree
-  meets the weight deadline (architecture, section 7), so they are left as
-  they are.
-* ``syn/nkr.sdc`` gives the delays of unit ports against the ideal clock.
-  In a unit laid out alone, every register that takes a unit input through
-  little logic then fails hold by the insertion delay of its clock tree
-  (119 to 140 ps at WC in the layout of dl_lane), which the chip does not
-  see because the driving register sits on the same tree. This stopped the
-  layouts of wst, ing_align, link_tx and link_rx in the clock tree stage.
-  Unit-port delays given against a virtual clock with the latency of the
-  tree would remove it, which is a change to the SDC that synthesis shares.
+* The outputs ``cmac_*_next`` of nkr_gram_cmac, the operands of nkr_inv_upd
+  and the staged beats and descriptors of nkr_link_tx are driven through
+  logic after their last register on the side of the unit that holds them.
+  ``syn/nkr.sdc`` gives them the half-period budget by name (``module_ports``), so their layouts are no longer optimistic. These
+  are ports of modules, not of units, so ``make synth-ports`` does not
+  compare the list with the RTL, and a module port that changes class must
+  be added or removed by hand.
+* Unit-port delays are given against the clock tree only in a layout, where
+  the clock tree stage names the register clock pin of median insertion
+  delay as the reference pin of every unit-port delay (``syn/pnr_cts.tcl``).
+  A unit port then meets its register with the skew of the tree between the
+  two, where it had met it with the whole insertion delay. In wst at 16_4_2
+  the register clock pins were reached 294 to 401 ps after the clock at WC
+  and the reference at 359 ps, and the clock tree stage repaired hold at
+  109 endpoints, worst -18.0 ps. The register at the far end of the
+  port sits in another unit, whose depth in the chip's tree is not known
+  from a layout of one unit, so the reference stands for it and is not a
+  measurement of it.
 * The bind gap of the interface datasheet (section 4.6) is checked on one
   chip and on trees of two and four 16-antenna chips whose chips all take
   the pilot's beats in the same cycles, and with input skew (section 5.5) on
