@@ -143,6 +143,16 @@ module nkr_inv_chk #(
       WINDOW_CYC;
   localparam int STALL_CYC = WGEN_HOLD_CYC + LINK_HOLD_CYC;
 
+  // A test that cuts a line for longer than the link-down time writes the
+  // cut length here while the cut can hold the stream. The bound grows by it
+  // only then, and stays the derived one in every other test.
+  /* verilator lint_off PROCASSINIT */
+  int injected_outage_cyc = 0;
+  /* verilator lint_on PROCASSINIT */
+  int stall_bound;
+
+  assign stall_bound = STALL_CYC + injected_outage_cyc;
+
   // Stall length
   int stall_run;
   /* verilator lint_off PROCASSINIT */
@@ -154,7 +164,7 @@ module nkr_inv_chk #(
       stall_run <= 0;
     end else if (en) begin
       stall_run <= 0;
-    end else if (stall_run < STALL_CYC + 1) begin
+    end else if (stall_run < stall_bound + 1) begin
       stall_run <= stall_run + 1;
     end
   end
@@ -165,7 +175,7 @@ module nkr_inv_chk #(
 
   // The stalled pipeline restarts
   a_stall_ends :
-  assert property (stall_run <= STALL_CYC);
+  assert property (stall_run <= stall_bound);
 
   final begin
     if ($test$plusargs("inv_stall_figure")) begin

@@ -123,6 +123,8 @@ task automatic test_tree_hold_slots();
   tree_configure(sfn, slot);
   tree_schedule(slot, slot0);
   env.clear_phase();
+  // Root's stall bound covers the cut
+  u_harness.g_chip[0].u_top.u_inv.u_nkr_inv_chk.injected_outage_cyc = HOLD_CUT;
   hold_request++;
   t0 = u_harness.vchip[0].cycle;
   tree_symbol_key = (slot << 4) | 12;
@@ -170,6 +172,9 @@ task automatic test_tree_hold_slots();
   env.advance_slot();
   env.drain();
   hold_in_b = 1'b0;
+
+  // Derived stall bound again
+  u_harness.g_chip[0].u_top.u_inv.u_nkr_inv_chk.injected_outage_cyc = 0;
 
   // Outcome of pilot B
   if (hold_cut_at < 0) env.fail("the downward line to chip 1 was never cut");
