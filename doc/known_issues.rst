@@ -74,21 +74,6 @@ setup of wgen at full size                -35 ps from the weight-store read data
                                           reason as mac, since the refreshed
                                           port list gives them the half-period
                                           budget (``make synth-wgen``)
-``tree_hold_slots`` (a16_l4_c2, seed 1)   the root's down line to chip 1 is cut
-                                          for 36,672 cycles as in
-                                          ``tree_stall_pilot``, but over 273
-                                          PRBs the 136 inverse frames of pilot
-                                          A fill the port's replay window, so
-                                          the root's inverse output stays held
-                                          past the 18,545-cycle bound of the
-                                          inv checker's ``a_stall_ends`` about
-                                          20,000 cycles after A's first pilot
-                                          RE, before pilot B starts (listed in
-                                          ``dv/tests/known_failures.txt``).
-                                          A run with assertions off showed 18
-                                          bundles of B with NO_SLOT on each
-                                          chip (verification document,
-                                          section 5.6)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
@@ -160,23 +145,24 @@ are not fixed in this release.
 * The inv checker's bound on a held inverse output (``a_stall_ends``, 18,545
   cycles at 16 layers) is derived from a full data burst, two queued bundles,
   one inverse packet and one outage of a link's down line with its replay. A
-  one-way outage longer than NKR_LINK_DOWN_CYC would exceed it without a
-  design fault once the port's replay window is full, as in
-  ``tree_hold_slots`` (section 3), and the allowance of two queued bundles
-  in wgen is an estimate (the longest run measured 93 cycles past the
-  burst).
+  one-way outage longer than NKR_LINK_DOWN_CYC can exceed it without a
+  design fault once the port's replay window is full, so a test that injects
+  such a cut adds its length to the bound of the root's checker while the cut
+  can hold the stream. Only ``tree_hold_slots`` does so. Its root stalled for
+  35,744 cycles against the derived 18,481 at 4 layers (the binary of ``make
+  test-tree_hold_slots`` run with ``+inv_stall_figure``). The allowance of two
+  queued bundles in wgen is an estimate (the longest run measured 93 cycles
+  past the burst).
 * The uplink hold keeps every slot of a generation while any data RE of it
   is queued, not only the slots of the queued REs' bundles. A pilot that
   comes while a chip's data still wait for the previous generation, which on
   a tree a stalled downward line causes with legal input, finds only the 8
   spare slots free, and its bundles past them that are allocated before the
   queued REs leave are invalid with NO_SLOT (interface datasheet, section
-  6.9). ``tree_hold_slots`` is written for this case but stops earlier on
-  the inv checker (section 3), so the outcome is checked at the top level
-  only by one run with assertions off. A hold per bundle would free more
-  slots but needs a count for every bundle. On one chip only symbols sent
-  closer than their symbol period reach the case, which the input rules
-  forbid.
+  6.9). In ``tree_hold_slots`` over 273 PRBs, 18 bundles of B were refused
+  on each chip. A hold per bundle would free more slots but needs a count for
+  every bundle. On one chip only symbols sent closer than their symbol period
+  reach the case, which the input rules forbid.
 * The hold counts data REs from the input FIFO to the array output, so it
   relies on every such RE leaving mac with the generation it entered with.
   A count that does not return to zero is cut off CFG_BTO cycles after the

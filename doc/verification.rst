@@ -510,8 +510,10 @@ tree_hold_slots     the same cut with pilots A and B over all 273 PRBs in 2-PRB
                     so that A's queued REs hold its slots when B starts; A's
                     data exact, B's data exact or zeros with INVALID past the
                     8 spare bundles, NO_SLOT in ERR, IRQ_STATUS and ``irq``,
-                    every bundle counted once, then a clean slot (a16_l4_c2);
-                    fails, listed in known_failures.txt
+                    every bundle counted once, every zeroed RE of B counted
+                    and matched with the REs the monitor let be flagged, then
+                    a clean slot (a16_l4_c2); the inv checker's stall bound
+                    of the root is raised by the cut's length during it
 bundles_1prb_full   136 one-PRB bundles with the reset registers, every bundle
                     valid and every RE exact (a64_l16_c1, a128_l16_c1 and
                     a64_l16_c2, accept suite)
@@ -854,19 +856,21 @@ detects them. With the hold, A's queued data REs keep A's slots on chip 1
 until their outputs leave the array, and every RE of A's data symbol, of B's
 data symbol and of the clean slot was exact.
 
-tree_hold_slots fails (seed 1, a16_l4_c2) before pilot B starts. Over 273
-PRBs the 136 inverse frames of A fill the root's replay window to chip 1
-during the cut, and the root's inverse output stays held past the
-18,545-cycle bound of the inv checker's ``a_stall_ends``. The same binary
-was run once outside make with ``+verilator+noassert`` (66 s of CPU time).
-In that run each chip counted 254 bundles in BUNDLE_OK and 18 in BUNDLE_BAD,
-so 18 bundles of B found no free slot, 432 data REs of B (18 bundles of 24)
-left the root as zeros with a fault flag, and every other RE, A's data and
-the clean slot (-90.3 dB) included, was equal to the model. Chip 1 showed
-NO_SLOT in ERR and IRQ_STATUS and raised ``irq``, and neither chip set
-GEN_MISM, FIFO_OVF or MERGE_TO. The test's own
-count of INVALID REs read zero in that run, because it took only the RE with
-TLAST. That check is corrected in the test, which was not run again.
+tree_hold_slots passes (seed 1, a16_l4_c2, ``make test-tree_hold_slots``,
+75 s of CPU time on the coverage build). Over 273 PRBs the 136 inverse frames
+of A fill the root's replay window to chip 1 during the cut of 36,672
+cycles, and the root's inverse pipeline stalled for up to 35,744 cycles (the
+same binary run by hand with ``+inv_stall_figure``), past the derived
+18,481-cycle bound of the inv checker's ``a_stall_ends`` at 4 layers. The
+test therefore writes the cut's length into the root's checker while the cut
+can hold the stream and clears it before the clean slot. Each chip counted
+254 bundles in BUNDLE_OK and 18 in BUNDLE_BAD, so 18 bundles of B found no
+free slot. The test's own count took 432 REs of B (18 bundles of 24) that
+left the root as zeros with INVALID, the lowest in bundle 8, and the monitor
+let exactly those 432 be flagged. Every other RE, A's data and the clean
+slot (-90.3 dB) included, was equal to the model. Chip 1 showed NO_SLOT in
+ERR and IRQ_STATUS and raised ``irq``, and neither chip set GEN_MISM,
+FIFO_OVF or MERGE_TO.
 
 The two-chip 128-antenna tree and the 128-antenna chip gave the same uplink
 digest (7cd86aeede4aa3bd in tree_identity) and every downlink beat of both
