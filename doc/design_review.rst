@@ -702,12 +702,12 @@ the store (``make model``, wst run) holds the input FIFO and the hold.
        and later bundles take the slots that A frees. The model check of
        ``free list empty under legal timing`` admits this case only while
        a superseded generation holds slots through queued data.
-     - make test-tree_hold_slots (a16_l4_c2, 273 PRBs), written but
-       failing before pilot B on the inv checker's stall bound (known
-       issues, section 3), and one run of it with assertions off (18
-       bundles NO_SLOT on each chip, 432 REs zeroed, every other RE
-       exact); make model (wst run, and wst spare 1, which still finds
-       case W3 without a hold).
+     - make test-tree_hold_slots (a16_l4_c2, 273 PRBs, the line cut of
+       36,672 cycles given to the root's inv checker as an injected
+       outage; 18 bundles of B with NO_SLOT on each chip, 432 REs zeroed
+       with INVALID, every other RE exact, then a clean slot); make model
+       (wst run, and wst spare 1, which still finds case W3 without a
+       hold).
    * - H-05
      - A hold add and an allocation of a new generation meet in one cycle,
        or a hold add names a generation whose context is being created or
