@@ -32,6 +32,9 @@ three tree ports, and only the root inverts the Gram matrix.
   on 136 complex MACs, LDL^H inversion with per-row exponents, MMSE or ZF
   weights formed on the array, detection at one RE every NKR_ANTENNAS/16
   cycles, bias removal, block exponent, per-bundle noise and per-layer SINR.
+- Weight store: a bundle is overwritten only after its last reader retires,
+  downlink symbols pin their generation, and queued uplink data hold theirs
+  until their last RE has left the array.
 - Downlink: layer intake with per-layer normalization, precoding with the
   transposed detector weights, per-antenna calibration, saturation counted.
 - Tree of up to four chips: exact partial sums up, one inversion at the root,
@@ -49,9 +52,9 @@ The state of each part is given below. What does not yet work is listed in
 
 | part | state |
 | --- | --- |
-| ing, che, wst, gram, inv, wgen, mac, post, seq, link, dl | built, unit tests pass (`make test`) except the listed step of wst whose superseded bundle is freed before its waiting load asks again (`doc/known_issues.rst`, section 4) |
+| ing, che, wst, gram, inv, wgen, mac, post, seq, link, dl | built, unit tests pass (`make test`) |
 | one-chip uplink | every top-level test passes bit for bit against the model, at one RE every four cycles |
-| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a core reset of a child or of the root, after which the next slot has every bundle valid on every chip, but not when a child's downward line stalls across the next pilot (`tree_stall_pilot`, a listed failure); four 64-antenna chips have every bundle valid at CFG_BTO 983 and their weights within 958 cycles of the 983-cycle deadline, timed exactly |
+| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a core reset of a child or of the root, a child whose downward line stalls across the next pilot and a child that takes its input up to the datasheet's skew behind the root, after which the next slot has every bundle valid on every chip; four 64-antenna chips have every bundle valid at CFG_BTO 983 and their weights within 958 cycles of the 983-cycle deadline, timed exactly on the previous inverter (below) |
 | downlink | every beat matches the downlink model on one chip and on trees of two and four chips, at one RE every four cycles with the array free |
 
 ## Documents
@@ -137,7 +140,7 @@ requirements.
 | MMSE near-singularity at the reset threshold 64.0 sigma^2, identical-user bundles flagged and use case 1 bundles flagged falsely | 9,840 of 9,840 and 0 of 9,864 | every identical-user bundle | `nkr_model_check mmth` (doc/verification.rst, section 3) |
 | tree port, detector frames at five REs a 16-beat frame over a 49-cycle hop | 0.800 beats a cycle taken, no credit stall | line rate | `make test-link` |
 | tree port, latency added by one corrupted frame | about 135 cycles | reported | `make test-link` |
-| inv, bundle accept interval and latency at 16 layers | 77 and 268 cycles | 80 and 300 cycles | `make test-inv` |
+| inv, bundle accept interval and latency at 16 layers | 78 and 270 cycles | 80 and 300 cycles | `make test-inv` |
 | downlink throughput with the array free, 64 antennas | 4.00 cycles an RE | 4 cycles | `make test-dl` |
 | downlink throughput during an uplink data burst and a pilot burst, 64 antennas | held, 10.5 cycles an RE, weights of the pilot ready within 612 cycles, no input stall | stated | `make test-dl_overlap` |
 | downlink leakage through a calibrated reciprocal channel, one 64-antenna chip, four conditions over 8 PRBs | -50.3 dB | below -40 dB | `make test-dl_leakage` |
