@@ -51,6 +51,17 @@ module nkr_gram #(
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
 
+  // The role is registered, so that it reaches no output in the same cycle
+  reg gram_root_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_root_q <= 1'b0;
+    end else begin
+      gram_root_q <= cfg_root;
+    end
+  end
+
   localparam GRAM_ENT_W = 2;
   localparam GRAM_SRC = 3;
   localparam GRAM_BODY_W = NKR_GB_PER_BEAT * NKR_GRAM_W;
@@ -387,7 +398,7 @@ module nkr_gram #(
   // Output
   // ==========================================================================
   wire                  gram_out_valid;
-  wire                  gram_out_ready = cfg_root ? inv_gram_ready : lnk_up_gram_ready;
+  wire                  gram_out_ready = gram_root_q ? inv_gram_ready : lnk_up_gram_ready;
   wire [NKR_TREE_W-1:0] gram_out_data;
   wire                  gram_out_last;
 
@@ -431,10 +442,10 @@ module nkr_gram #(
       .out_last       (gram_out_last)
   );
 
-  assign gram_inv_valid = gram_out_valid && cfg_root;
+  assign gram_inv_valid = gram_out_valid && gram_root_q;
   assign gram_inv_data  = gram_out_data;
   assign gram_inv_last  = gram_out_last;
-  assign gram_up_valid  = gram_out_valid && !cfg_root;
+  assign gram_up_valid  = gram_out_valid && !gram_root_q;
   assign gram_up_data   = gram_out_data;
   assign gram_up_last   = gram_out_last;
 

@@ -58,6 +58,17 @@ module nkr_post #(
   `include "nkr_defs.vh"
   `include "nkr_build.vh"
 
+  // The role is registered, so that it reaches no output in the same cycle
+  reg post_root_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_root_q <= 1'b0;
+    end else begin
+      post_root_q <= cfg_root;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Widths and record layouts
   // --------------------------------------------------------------------------
@@ -411,7 +422,7 @@ module nkr_post #(
   ) u_scale (
       .clk           (clk),
       .rst_n         (rst_n),
-      .post_mrg_valid(mrg_valid && cfg_root),
+      .post_mrg_valid(mrg_valid && post_root_q),
       .post_mrg_part (mrg_part),
       .post_mrg_tag  (mrg_tag),
       .post_mrg_flags(mrg_flags),
@@ -430,8 +441,8 @@ module nkr_post #(
   // The root keeps AXI-S beats {last, user, data}, a chip off the root the
   // merged record {flags, tag, partials}. The role must change only while
   // the uplink is idle.
-  wire                up_push = mrg_valid && !cfg_root && cfg_parent_en;
-  wire                out_push = cfg_root ? scl_valid : up_push;
+  wire                up_push = mrg_valid && !post_root_q && cfg_parent_en;
+  wire                out_push = post_root_q ? scl_valid : up_push;
   wire [   OUT_W-1:0] out_root_rec = {{(OUT_W - ROOT_W) {1'b0}}, scl_last, scl_user, scl_data};
   wire [   OUT_W-1:0] out_up_rec = {{(OUT_W - CREC_W) {1'b0}}, mrg_flags, mrg_tag, mrg_part};
 
@@ -449,16 +460,16 @@ module nkr_post #(
   ) u_out (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(out_push && (cfg_root || pack_room)),
+      .wr_valid(out_push && (post_root_q || pack_room)),
       .wr_ready(out_wr_ready),
-      .wr_data (cfg_root ? out_root_rec : out_up_rec),
+      .wr_data (post_root_q ? out_root_rec : out_up_rec),
       .rd_valid(out_rd_valid),
       .rd_ready(out_rd_ready),
       .rd_data (out_rd_data),
       .count   (out_count)
   );
 
-  wire out_drop = out_push && !(out_wr_ready && (cfg_root || pack_room));
+  wire out_drop = out_push && !(out_wr_ready && (post_root_q || pack_room));
 
   // --------------------------------------------------------------------------
   // Parent stream
@@ -476,7 +487,7 @@ module nkr_post #(
       .post_pack_add       (up_push && out_wr_ready && pack_room),
       .post_pack_level     (out_count),
       .post_pack_word      ({mrg_flags, mrg_tag}),
-      .post_pack_head_valid(out_rd_valid && !cfg_root),
+      .post_pack_head_valid(out_rd_valid && !post_root_q),
       .post_pack_head_part (out_rd_data[PART_W-1:0]),
       .post_pack_pop       (pack_pop),
       .post_up_valid       (post_up_valid),
@@ -488,13 +499,13 @@ module nkr_post #(
   // --------------------------------------------------------------------------
   // Uplink output
   // --------------------------------------------------------------------------
-  assign ul_out_tvalid = cfg_root && out_rd_valid;
+  assign ul_out_tvalid = post_root_q && out_rd_valid;
   assign ul_out_tdata  = out_rd_data[NKR_BEAT_W-1:0];
   assign ul_out_tuser  = out_rd_data[NKR_BEAT_W+:NKR_UL_OUT_USER_W];
   // TLAST comes from RAM data that has no reset, so it is held low with
   // TVALID to keep the output known from reset on
   assign ul_out_tlast  = ul_out_tvalid && out_rd_data[NKR_BEAT_W+NKR_UL_OUT_USER_W];
-  assign out_rd_ready  = cfg_root ? ul_out_tready : pack_pop;
+  assign out_rd_ready  = post_root_q ? ul_out_tready : pack_pop;
 
   // --------------------------------------------------------------------------
   // Errors and counters
@@ -503,8 +514,8 @@ module nkr_post #(
   // later from a small backlog.
   wire [NKR_FLAG_W-1:0] out_root_flags = out_rd_data[NKR_BEAT_W+NKR_UOUT_FLAG_LSB+:NKR_FLAG_W];
   wire [NKR_FLAG_W-1:0] out_up_flags = out_rd_data[PART_W+NKR_TAG_W+:NKR_FLAG_W];
-  wire out_leave = cfg_root ? (out_rd_valid && ul_out_tready) : pack_pop;
-  wire out_flagged = |((cfg_root ? out_root_flags : out_up_flags) & COUNT_FLAGS);
+  wire out_leave = post_root_q ? (out_rd_valid && ul_out_tready) : pack_pop;
+  wire out_flagged = |((post_root_q ? out_root_flags : out_up_flags) & COUNT_FLAGS);
 
   reg [2:0] post_drop_backlog_q;
   reg [NKR_ERR_W-1:0] post_err_q;
