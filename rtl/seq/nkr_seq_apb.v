@@ -205,11 +205,15 @@ module nkr_seq_apb #(
     end
   end
 
-  assign prdata          = seq_rdata_q;
+  assign prdata  = seq_rdata_q;
   // Every transfer takes several cycles, so the registered ready always meets
-  // an access phase. Gating it keeps pready low outside one all the same.
-  assign pready          = seq_ready_q && psel && penable;
-  assign pslverr         = seq_err_q && psel && penable;
+  // an access phase and is not gated with psel, which would make a path from
+  // the bus inputs to its outputs.
+  assign pready  = seq_ready_q;
+  assign pslverr = seq_err_q;
+
+  // The state machine knows the access phase, so penable is not needed
+  wire unused_penable = penable;
 
   assign seq_req_p       = seq_req_q;
   assign seq_req_write_p = seq_write_q;
