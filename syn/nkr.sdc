@@ -89,8 +89,10 @@ set chip_pattern  {^(ul_in_|ul_out_|dl_in_|dl_out_|up_tx_|up_rx_|dn0_tx_|dn0_rx_
 set apb_pattern   {^(psel|penable|pwrite|paddr|pwdata|prdata|pready|pslverr)$}
 set reset_pattern {^(rst_n|presetn)$}
 
-# Requests and grants of the weight-store loop
-set loop_requests {wgen_rd_req wgen_wr_req gram_rd_req ld0_rd_req ld1_rd_req}
+# Requests and grants of the weight-store loop. che's estimate write takes
+# the store's port ahead of every request, so it is a request of the loop
+# although che drives it from a register.
+set loop_requests {wgen_rd_req wgen_wr_req gram_rd_req ld0_rd_req ld1_rd_req che_wr_valid}
 set loop_grants   {wst_wgen_rd_gnt wst_wgen_wr_gnt wst_gram_rd_gnt wst_ld0_rd_gnt wst_ld1_rd_gnt}
 
 # Unit ports driven through logic (a mux, gate, RAM read or feed-through
@@ -110,6 +112,8 @@ set shared_ports {
   ing_dat_last         ing_dat_snap         ing_dat_tag          ing_dat_valid
   inv_dn_data          inv_dn_last          inv_dn_valid         inv_err
   inv_gram_ready       inv_wgen_data        inv_wgen_last        inv_wgen_valid
+  ld0_req
+  ld1_req
   lnk_c0_det_data      lnk_c0_det_last      lnk_c0_det_valid     lnk_c0_gram_data
   lnk_c0_gram_last     lnk_c0_gram_valid    lnk_c1_det_data      lnk_c1_det_last
   lnk_c1_det_valid     lnk_c1_gram_data     lnk_c1_gram_last     lnk_c1_gram_valid
@@ -118,20 +122,18 @@ set shared_ports {
   lnk_up_dl_valid      lnk_up_gram_ready    lnk_up_inv_data      lnk_up_inv_last
   lnk_up_inv_valid
   mac_dat_ready        mac_dl_beat          mac_dl_ld_ready      mac_dl_ld_set
-  mac_dl_ready         mac_dl_user          mac_re_bundle        mac_re_flags
-  mac_re_gen           mac_re_meta          mac_re_snap          mac_re_tag
-  mac_re_valid         mac_wgen_ld_bundle   mac_wgen_ld_gen      mac_wgen_ld_set
-  mac_wgen_ld_valid    mac_wgen_row_ready
+  mac_dl_user          mac_hold_gen         mac_hold_sub         mac_re_bundle
+  mac_re_flags         mac_re_gen           mac_re_meta          mac_re_snap
+  mac_re_tag           mac_re_valid         mac_wgen_ld_bundle   mac_wgen_ld_gen
+  mac_wgen_ld_set      mac_wgen_ld_valid    mac_wgen_row_ready
   post_c0_det_ready    post_c1_det_ready    post_up_data         post_up_last
   post_up_valid
   seq_sched_class
-  ld0_req              ld1_req
-  wgen_err             wgen_inv_ready       wgen_mac_dl_ready    wgen_mac_ld_ready
-  wgen_mac_meta_data   wgen_mac_meta_valid  wgen_mac_mu_data     wgen_mac_quad_data
-  wgen_mac_quad_idx    wgen_mac_quad_set    wgen_mac_quad_valid  wgen_rd_slot
-  wgen_up_inv_ready    wgen_wr_data         wgen_wr_quad         wgen_wr_slot
-  wst_ld0_meta         wst_ld1_meta         wst_rd_data
   top_cnt              top_err
+  wgen_err             wgen_inv_ready       wgen_mac_dl_ready    wgen_mac_ld_ready
+  wgen_mac_mu_data     wgen_rd_slot         wgen_up_inv_ready    wgen_wr_data
+  wgen_wr_quad         wgen_wr_slot
+  wst_ld0_meta         wst_ld1_meta         wst_rd_data
 }
 
 # Ports of modules laid out alone (make pnr) that the enclosing unit drives or
