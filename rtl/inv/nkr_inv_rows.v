@@ -105,6 +105,7 @@ module nkr_inv_rows #(
   localparam RE_W = EXP_W + 2;
   localparam signed [RE_W-1:0] RE_LOW = -(1 <<< (RE_W - 1));
   localparam SQ_W = 36;
+  localparam [6:0] SQ_SH_CLEAR = SQ_W + 2;
   localparam VW = MANT_W + MU_W + 2;
   localparam signed [MU_W-1:0] MU_MAX = (1 <<< (MU_W - 1)) - 1;
   localparam signed [MANT_W+MU_W+1:0] VW_ZERO = 0;
@@ -532,18 +533,23 @@ module nkr_inv_rows #(
       ) - d_exp_w;
       wire signed [RE_W+1:0] d_sq_sh = ($signed({{2{pr_emax[RE_W-1]}}, pr_emax}) - d_exp_w) <<< 1;
 
+      // A shift past the width of the sum clears the squares in cycle 1, so
+      // the shifter of cycle 2 takes only the even amounts below it
+      wire [6:0] d_sq_sat = (d_sq_sh > 63) ? 7'd63 : d_sq_sh[6:0];
+
       // Cycle 1: shift ahead of the rounding bit, squares of the top 18 bits
       reg signed [VW-1:0] mu_re_c2;
       reg signed [VW-1:0] mu_im_c2;
       reg mu_sat_c2;
       reg [SQ_W-1:0] sq_re_c2;
       reg [SQ_W-1:0] sq_im_c2;
-      reg [6:0] sq_sh_c2;
+      reg [4:0] sq_half_c2;
       reg signed [MANT_W-1:0] c1_re;
       reg signed [MANT_W-1:0] c1_im;
       reg signed [RE_W+1:0] c1_sh;
       reg c1_on;
-      reg [6:0] c1_sq_sh;
+      reg [4:0] c1_sq_half;
+      reg c1_sq_zero;
 
       always @(posedge clk) begin
         if (pass_on) begin
@@ -551,7 +557,8 @@ module nkr_inv_rows #(
           c1_im    <= d_im;
           c1_sh    <= d_sh;
           c1_on    <= d_on;
-          c1_sq_sh <= (d_sq_sh > 63) ? 7'd63 : d_sq_sh[6:0];
+          c1_sq_half <= d_sq_sat[5:1];
+          c1_sq_zero <= (d_sq_sat >= SQ_SH_CLEAR);
         end
       end
 
@@ -573,9 +580,9 @@ module nkr_inv_rows #(
         mu_im_c2  <= !c1_on ? VW_ZERO : (c1_big ? c1_im_ext : (c1_left ?
             (c1_im_ext <<< c1_lsh[5:0]) : (c1_im_ext >>> c1_rs)));
         mu_sat_c2 <= c1_on && c1_big;
-        sq_re_c2 <= c1_on ? c1_a2 : {SQ_W{1'b0}};
-        sq_im_c2 <= c1_on ? c1_b2 : {SQ_W{1'b0}};
-        sq_sh_c2 <= c1_sq_sh;
+        sq_re_c2 <= (c1_on && !c1_sq_zero) ? c1_a2 : {SQ_W{1'b0}};
+        sq_im_c2 <= (c1_on && !c1_sq_zero) ? c1_b2 : {SQ_W{1'b0}};
+        sq_half_c2 <= c1_sq_half;
       end
 
       // Cycle 2: round half up and saturate, sum of squares shifted
@@ -597,7 +604,7 @@ module nkr_inv_rows #(
       reg [SQ_W+1:0] sq_c3;
 
       always @(posedge clk) begin
-        sq_c3 <= ({2'b00, sq_re_c2} + {2'b00, sq_im_c2}) >> sq_sh_c2;
+        sq_c3 <= ({2'b00, sq_re_c2} + {2'b00, sq_im_c2}) >> {sq_half_c2, 1'b0};
       end
 
       assign pr_sq[gj] = sq_c3;
