@@ -281,9 +281,14 @@ level ORs them into seq. Each counter has exactly one source unit.
 4.2 ing
 -------
 
-Inputs: UL AXI-S (``ul_in_*``), the configuration, and the schedule lookup
-answer ``seq_sched_class[2]`` for the symbol that ing presents on
-``ing_sched_slot[5]`` and ``ing_sched_symbol[4]`` in the same cycle.
+Inputs: UL AXI-S (``ul_in_*``), the configuration, and the schedule table
+``seq_sched_table[560]``, which holds the seq table flops directly. Slot s,
+symbol y is at bits [2(14s+y)+1:2(14s+y)]. ing looks up the class of a symbol
+from the slot and symbol of its registered input tag in the same cycle, and
+takes NKR_CLASS_NONE when either is outside the table. The lookup is placed
+in ing so that seq has no path from an input port to an output port. A table
+write changes the bus in the cycle after the write, so it applies to symbols
+whose first beat is looked up after that cycle.
 
 ``ing_slot_start`` pulses with ``ing_slot_sfn[10]`` and ``ing_slot_slot[5]``
 when the first beat of a new (sfn, slot) is accepted. ing applies the active

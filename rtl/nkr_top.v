@@ -77,6 +77,7 @@ module nkr_top #(
   localparam MU_W = NKR_LANES * NKR_MU_CW;
   localparam ROW_IDX_W = (NKR_LAYERS > 1) ? $clog2(NKR_LAYERS) : 1;
   localparam PILOT_WORD_W = 2 * NKR_PILOT_W;
+  localparam SCHED_TABLE_W = NKR_SLOTS * NKR_SYMBOLS * NKR_CLASS_W;
 
   // ==========================================================================
   // Core reset
@@ -106,7 +107,7 @@ module nkr_top #(
   wire [                       1:0] cfg_child_en;
   wire                              cfg_ul_en;
   wire                              cfg_dl_en;
-  wire [           NKR_CLASS_W-1:0] seq_sched_class;
+  wire [         SCHED_TABLE_W-1:0] seq_sched_table;
   wire                              seq_pil_req;
   wire                              seq_pil_we;
   wire [                      11:0] seq_pil_addr;
@@ -116,8 +117,6 @@ module nkr_top #(
   wire [             NKR_ANT_W-1:0] seq_cal_addr;
   wire [                      31:0] seq_cal_wdata;
   // ing
-  wire [            NKR_SLOT_W-1:0] ing_sched_slot;
-  wire [             NKR_SYM_W-1:0] ing_sched_symbol;
   wire                              ing_slot_start;
   wire [             NKR_SFN_W-1:0] ing_slot_sfn;
   wire [            NKR_SLOT_W-1:0] ing_slot_slot;
@@ -487,9 +486,7 @@ module nkr_top #(
       .ing_slot_start    (ing_slot_start),
       .ing_slot_sfn      (ing_slot_sfn),
       .ing_slot_slot     (ing_slot_slot),
-      .ing_sched_slot    (ing_sched_slot),
-      .ing_sched_symbol  (ing_sched_symbol),
-      .seq_sched_class   (seq_sched_class),
+      .seq_sched_table   (seq_sched_table),
       .top_err           (top_err),
       .top_cnt           (top_cnt),
       .ing_sat_inc       (ing_sat_inc),
@@ -529,9 +526,7 @@ module nkr_top #(
       .ul_in_tlast         (ul_in_tlast),
       .cfg_snap            (cfg_snap),
       .cfg_gain_ref        (cfg_gain_ref),
-      .ing_sched_slot      (ing_sched_slot),
-      .ing_sched_symbol    (ing_sched_symbol),
-      .seq_sched_class     (seq_sched_class),
+      .seq_sched_table     (seq_sched_table),
       .ing_slot_start      (ing_slot_start),
       .ing_slot_sfn        (ing_slot_sfn),
       .ing_slot_slot       (ing_slot_slot),

@@ -17,9 +17,7 @@ module nkr_ing_frame #(
     input [NKR_UL_IN_USER_W-1:0] ul_in_tuser,
     /* verilator lint_on UNUSEDSIGNAL */
     input ul_in_tlast,
-    output [NKR_SLOT_W-1:0] ing_sched_slot,
-    output [NKR_SYM_W-1:0] ing_sched_symbol,
-    input [NKR_CLASS_W-1:0] seq_sched_class,
+    input [NKR_SLOTS*NKR_SYMBOLS*NKR_CLASS_W-1:0] seq_sched_table,
     output reg ing_slot_start,
     output reg [NKR_SFN_W-1:0] ing_slot_sfn,
     output reg [NKR_SLOT_W-1:0] ing_slot_slot,
@@ -81,9 +79,31 @@ module nkr_ing_frame #(
   wire [SYM_ID_W-1:0] ing_in_sym_s1 = ing_in_tag_s1[SYM_ID_W-1:0];
   wire [NKR_SC_W-1:0] ing_in_sc_s1 = ing_in_tag_s1[NKR_TAG_SC_LSB+:NKR_SC_W];
 
-  // The schedule answers in the same cycle; only first beats use it
-  assign ing_sched_slot   = ing_in_tag_s1[NKR_TAG_SLOT_LSB+:NKR_SLOT_W];
-  assign ing_sched_symbol = ing_in_tag_s1[NKR_TAG_SYM_LSB+:NKR_SYM_W];
+  // ==========================================================================
+  // Schedule lookup
+  // ==========================================================================
+  // The table comes straight from the seq flops and is looked up here from
+  // the s1 tag, so no path runs from a seq input to a seq output. Only first
+  // beats use the class.
+  localparam SCHED_W = NKR_CLASS_W * NKR_SYMBOLS;
+  localparam [NKR_SLOT_W-1:0] SLOT_COUNT = NKR_SLOTS;
+  localparam [NKR_SYM_W-1:0] SYMBOL_COUNT = NKR_SYMBOLS;
+
+  wire [SCHED_W-1:0] sched_row[0:NKR_SLOTS-1];
+
+  genvar slot_index;
+  generate
+    for (slot_index = 0; slot_index < NKR_SLOTS; slot_index = slot_index + 1) begin : g_sched
+      assign sched_row[slot_index] = seq_sched_table[slot_index*SCHED_W+:SCHED_W];
+    end
+  endgenerate
+
+  wire [NKR_SLOT_W-1:0] sched_slot = ing_in_tag_s1[NKR_TAG_SLOT_LSB+:NKR_SLOT_W];
+  wire [NKR_SYM_W-1:0] sched_symbol = ing_in_tag_s1[NKR_TAG_SYM_LSB+:NKR_SYM_W];
+  wire sched_ok = sched_slot < SLOT_COUNT && sched_symbol < SYMBOL_COUNT;
+  wire [SCHED_W-1:0] sched_lookup_row = sched_row[sched_slot];
+  wire [NKR_CLASS_W-1:0] sched_class = sched_ok ?
+      sched_lookup_row[{sched_symbol, 1'b0}+:NKR_CLASS_W] : NKR_CLASS_NONE;
 
   // ==========================================================================
   // Beat framing
@@ -128,7 +148,7 @@ module nkr_ing_frame #(
   wire sym_out_of_order = !sym_new && ing_in_sc_s1 <= sym_sc_q;
   wire sym_start = frm_first && sym_new;
   wire pilot_seen_slot = pilot_seen_q && !slot_new;
-  wire sym_is_pilot = seq_sched_class == NKR_CLASS_PILOT;
+  wire sym_is_pilot = sched_class == NKR_CLASS_PILOT;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,7 +165,7 @@ module nkr_ing_frame #(
       sym_id_q   <= ing_in_sym_s1;
       sym_sc_q   <= ing_in_sc_s1;
       if (sym_new) begin
-        sym_class_q      <= seq_sched_class;
+        sym_class_q      <= sched_class;
         sym_gen_q        <= pilot_gen_q;
         sym_no_weights_q <= !pilot_seen_slot;
         pilot_seen_q     <= pilot_seen_slot || sym_is_pilot;
@@ -237,7 +257,7 @@ module nkr_ing_frame #(
         frm_bad_s2        <= frm_bad_d;
         frm_beat_s2       <= frm_count_q;
         frm_tag_s2        <= frm_first ? ing_in_tag_s1 : frm_tag_q;
-        frm_class_s2      <= sym_start ? seq_sched_class : sym_class_q;
+        frm_class_s2      <= sym_start ? sched_class : sym_class_q;
         frm_gen_s2        <= sym_start ? pilot_gen_q : sym_gen_q;
         frm_no_weights_s2 <= sym_start ? !pilot_seen_slot : sym_no_weights_q;
       end

@@ -36,13 +36,11 @@ module nkr_seq #(
     output [1:0] cfg_child_en,
     output cfg_ul_en,
     output cfg_dl_en,
-    // Slot boundary and schedule lookup
+    // Slot boundary and schedule table
     input ing_slot_start,
     input [NKR_SFN_W-1:0] ing_slot_sfn,
     input [NKR_SLOT_W-1:0] ing_slot_slot,
-    input [NKR_SLOT_W-1:0] ing_sched_slot,
-    input [NKR_SYM_W-1:0] ing_sched_symbol,
-    output [NKR_CLASS_W-1:0] seq_sched_class,
+    output [NKR_SLOTS*NKR_SYMBOLS*NKR_CLASS_W-1:0] seq_sched_table,
     // Events and status
     input [NKR_ERR_W-1:0] top_err,
     input [NKR_CNT_W-1:0] top_cnt,
@@ -182,9 +180,7 @@ module nkr_seq #(
       .ing_slot_start    (ing_slot_start),
       .ing_slot_sfn      (ing_slot_sfn),
       .ing_slot_slot     (ing_slot_slot),
-      .ing_sched_slot    (ing_sched_slot),
-      .ing_sched_symbol  (ing_sched_symbol),
-      .seq_sched_class   (seq_sched_class),
+      .seq_sched_table   (seq_sched_table),
       .seq_commit_ok     (seq_commit_ok),
       .seq_commit_bad    (seq_commit_bad),
       .seq_commit_late   (seq_commit_late),

@@ -19,10 +19,8 @@ module nkr_seq_cfg #(
     input ing_slot_start,
     input [NKR_SFN_W-1:0] ing_slot_sfn,
     input [NKR_SLOT_W-1:0] ing_slot_slot,
-    // Schedule lookup for ing
-    input [NKR_SLOT_W-1:0] ing_sched_slot,
-    input [NKR_SYM_W-1:0] ing_sched_symbol,
-    output [NKR_CLASS_W-1:0] seq_sched_class,
+    // Schedule table for ing
+    output [NKR_SLOTS*NKR_SYMBOLS*NKR_CLASS_W-1:0] seq_sched_table,
     // Commit events and state
     output seq_commit_ok,
     output seq_commit_bad,
@@ -330,18 +328,11 @@ module nkr_seq_cfg #(
       end
 
       assign seq_sched_row[slot_index] = row_q;
+
+      // ing looks the table up itself, so the bus carries the flops only.
+      assign seq_sched_table[slot_index*SCHED_W+:SCHED_W] = row_q;
     end
   endgenerate
-
-  // Lookup, combinational from the table flops
-  localparam [NKR_SLOT_W-1:0] SLOT_COUNT = NKR_SLOTS;
-  localparam [NKR_SYM_W-1:0] SYMBOL_COUNT = NKR_SYMBOLS;
-
-  wire seq_lookup_ok = ing_sched_slot < SLOT_COUNT && ing_sched_symbol < SYMBOL_COUNT;
-  wire [SCHED_W-1:0] seq_lookup_row = seq_sched_row[ing_sched_slot];
-
-  assign seq_sched_class = seq_lookup_ok ? seq_lookup_row[{ing_sched_symbol, 1'b0}+:NKR_CLASS_W] :
-      NKR_CLASS_NONE;
 
   // --------------------------------------------------------------------------
   // Read data

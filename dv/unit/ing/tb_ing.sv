@@ -45,6 +45,7 @@ module ing_bench #(
 
   localparam int RE_CYCLES = 4;
   localparam int FIFO_RES = 32;
+  localparam int TABLE_W = NKR_SLOTS * NKR_SYMBOLS * NKR_CLASS_W;
 
   // ==========================================================================
   // Design under test
@@ -57,9 +58,7 @@ module ing_bench #(
   logic                        ul_in_tlast;
   logic [      NKR_SNAP_W-1:0] cfg_snap;
   logic [      NKR_GAIN_W-1:0] cfg_gain_ref;
-  logic [      NKR_SLOT_W-1:0] ing_sched_slot;
-  logic [       NKR_SYM_W-1:0] ing_sched_symbol;
-  logic [     NKR_CLASS_W-1:0] seq_sched_class;
+  logic [         TABLE_W-1:0] seq_sched_table;
   logic                        ing_slot_start;
   logic [       NKR_SFN_W-1:0] ing_slot_sfn;
   logic [      NKR_SLOT_W-1:0] ing_slot_slot;
@@ -109,9 +108,7 @@ module ing_bench #(
       .ul_in_tlast         (ul_in_tlast),
       .cfg_snap            (cfg_snap),
       .cfg_gain_ref        (cfg_gain_ref),
-      .ing_sched_slot      (ing_sched_slot),
-      .ing_sched_symbol    (ing_sched_symbol),
-      .seq_sched_class     (seq_sched_class),
+      .seq_sched_table     (seq_sched_table),
       .ing_slot_start      (ing_slot_start),
       .ing_slot_sfn        (ing_slot_sfn),
       .ing_slot_slot       (ing_slot_slot),
@@ -182,7 +179,20 @@ module ing_bench #(
   int          slot_expect[$];
   int          slot_starts;
 
-  assign seq_sched_class = sched[ing_sched_slot][ing_sched_symbol];
+  // Table bus, slot-major with two bits a symbol
+  always_comb begin
+    for (int s = 0; s < NKR_SLOTS; s++) begin
+      for (int y = 0; y < NKR_SYMBOLS; y++) begin
+        seq_sched_table[(s*NKR_SYMBOLS+y)*NKR_CLASS_W+:NKR_CLASS_W] = sched[s][y];
+      end
+    end
+  end
+
+  // Class of a tag, none outside the table
+  function automatic int class_of(int slot, int symbol);
+    if (slot >= NKR_SLOTS || symbol >= NKR_SYMBOLS) return int'(NKR_CLASS_NONE);
+    return int'(sched[slot][symbol]);
+  endfunction
 
   // The configuration of a slot becomes active in the cycle after its start
   always @(posedge clk) begin
@@ -325,7 +335,7 @@ module ing_bench #(
       pwr_sum        = 0;
       pwr_count      = 0;
       pwr_tag        = id;
-      sym_class      = int'(sched[tag[8:4]][tag[3:0]]);
+      sym_class      = class_of(int'(tag[8:4]), int'(tag[3:0]));
       sym_gen        = pilot_gen;
       sym_no_weights = !pilot_seen;
       if (sym_class == int'(NKR_CLASS_PILOT)) begin
@@ -899,6 +909,23 @@ module ing_bench #(
       end
       check_counts("line rate burst");
     end
+
+    // A slot whose schedule differs from the others, then tags outside the
+    // table, which must read as no class
+    sched[7][2] = NKR_CLASS_DATA;
+    sched[7][3] = NKR_CLASS_PILOT;
+    sched[7][9] = NKR_CLASS_DATA;
+    set_slot(2, 7, make_snap(16, 4, 2, 4, 0, 273), 4);
+    send_symbol(2, 7, 2, 10, 0, 3275);
+    send_symbol(2, 7, 3, 20, 0, 3275);
+    send_symbol(2, 7, 9, 20, 0, 3275);
+    send_symbol(2, 7, 14, 10, 0, 3275);
+    send_symbol(2, 7, 15, 10, 0, 3275);
+    set_slot(2, 22, make_snap(16, 4, 2, 4, 0, 273), 4);
+    send_symbol(2, 22, 2, 10, 0, 3275);
+    send_symbol(2, 22, 4, 10, 0, 3275);
+    drain();
+    check_counts("schedule of one slot and tags outside the table");
 
     // Totals since the reset
     foreach (sat_expect[a]) begin

@@ -85,6 +85,8 @@ module tb_seq;
   // ==========================================================================
   // Unit under test
   // ==========================================================================
+  localparam int TABLE_W = NKR_SLOTS * NKR_SYMBOLS * NKR_CLASS_W;
+
   logic                    psel = 1'b0;
   logic                    penable = 1'b0;
   logic                    pwrite = 1'b0;
@@ -112,9 +114,7 @@ module tb_seq;
   logic                    ing_slot_start = 1'b0;
   logic [   NKR_SFN_W-1:0] ing_slot_sfn = '0;
   logic [  NKR_SLOT_W-1:0] ing_slot_slot = '0;
-  logic [  NKR_SLOT_W-1:0] ing_sched_slot = '0;
-  logic [   NKR_SYM_W-1:0] ing_sched_symbol = '0;
-  wire  [ NKR_CLASS_W-1:0] seq_sched_class;
+  wire  [     TABLE_W-1:0] seq_sched_table;
 
   logic [   NKR_ERR_W-1:0] top_err = '0;
   logic [   NKR_CNT_W-1:0] top_cnt = '0;
@@ -176,9 +176,7 @@ module tb_seq;
       .ing_slot_start    (ing_slot_start),
       .ing_slot_sfn      (ing_slot_sfn),
       .ing_slot_slot     (ing_slot_slot),
-      .ing_sched_slot    (ing_sched_slot),
-      .ing_sched_symbol  (ing_sched_symbol),
-      .seq_sched_class   (seq_sched_class),
+      .seq_sched_table   (seq_sched_table),
       .top_err           (top_err),
       .top_cnt           (top_cnt),
       .ing_sat_inc       (ing_sat_inc),
@@ -595,6 +593,10 @@ module tb_seq;
     check_value({"cfg_child_en ", when}, cfg_child_en, exp_role[3:2]);
     check_value({"cfg_ul_en ", when}, cfg_ul_en, exp_role[8]);
     check_value({"cfg_dl_en ", when}, cfg_dl_en, exp_role[9]);
+    for (int slot = 0; slot < NKR_SLOTS; slot++) begin
+      check_value($sformatf("schedule table row %0d %s", slot, when),
+                  seq_sched_table[slot*28+:28], exp_sched[slot]);
+    end
   endtask
 
   task automatic check_all_registers(string when);
@@ -995,24 +997,28 @@ module tb_seq;
     check_all_registers("after unmapped accesses");
   endtask
 
-  // Schedule table lookups, combinational from the table
+  // Lookup that ing makes on the table bus
+  function automatic bit [1:0] table_class(int slot, int symbol);
+    if (slot >= NKR_SLOTS || symbol >= NKR_SYMBOLS) return NKR_CLASS_NONE;
+    return seq_sched_table[(slot*NKR_SYMBOLS+symbol)*NKR_CLASS_W+:NKR_CLASS_W];
+  endfunction
+
+  // Schedule table bus, row by row and through the lookup
   task automatic test_schedule();
     for (int s = 0; s < NKR_SLOTS; s++) begin
       bit [27:0] row;
       for (int y = 0; y < NKR_SYMBOLS; y++) row[2*y+:2] = 2'(pick(4));
       apb_write(16'h0400 + 4 * s, {4'hF, row});
       exp_sched[s] = row;
+      @(negedge clk);
+      check_value($sformatf("row %0d after its write", s), seq_sched_table[s*28+:28], row);
     end
     for (int slot = 0; slot < 32; slot++) begin
       for (int symbol = 0; symbol < 16; symbol++) begin
         bit [1:0] expected;
         expected = (slot < NKR_SLOTS && symbol < NKR_SYMBOLS) ? exp_sched[slot][2*symbol+:2] : 2'd0;
-        @(negedge clk);
-        ing_sched_slot   = 5'(slot);
-        ing_sched_symbol = 4'(symbol);
-        #0.1ns;
-        check_value($sformatf("class of slot %0d symbol %0d", slot, symbol), seq_sched_class,
-                    expected);
+        check_value($sformatf("class of slot %0d symbol %0d", slot, symbol), table_class(
+                    slot, symbol), expected);
       end
     end
   endtask
