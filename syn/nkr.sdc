@@ -128,7 +128,6 @@ set shared_ports {
   mac_wgen_ld_set      mac_wgen_ld_valid    mac_wgen_row_ready
   post_c0_det_ready    post_c1_det_ready    post_up_data         post_up_last
   post_up_valid
-  seq_sched_class
   top_cnt              top_err
   wgen_err             wgen_inv_ready       wgen_mac_dl_ready    wgen_mac_ld_ready
   wgen_mac_mu_data     wgen_rd_slot         wgen_up_inv_ready    wgen_wr_data
