@@ -85,11 +85,23 @@ hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           che, inv, wgen, mac, post, link and dl
                                           (``make synth``), all before clock
                                           tree synthesis and hold repair
-layout of wst at 16_4_2                   missed after two attempts, the first
+layout of wst at 16_4_2                   not finished. The first attempt
                                           stopped in global placement and the
                                           second in the clock tree stage, where
                                           hold repair at 1,162 endpoints
-                                          (-373 ps) left no room to place
+                                          (-373 ps) left no room to place. A
+                                          third, with the unit-port delays
+                                          against the clock tree (design review
+                                          C-29) on the RTL of 3a4edd1, before
+                                          the uplink hold, passed the clock tree
+                                          stage (109 endpoints, -18.0 ps,
+                                          repaired with 128 hold buffers) and
+                                          global routing (+20.8 ps setup), and
+                                          was stopped in detailed routing at
+                                          10,466 violations after its first
+                                          iteration and 13.9 GB, to free the
+                                          machine's memory. No layout of the
+                                          present wst RTL was started
 layouts of link and wgen                  missed after two attempts each, the
                                           transmit side and the receive pipeline
                                           of a tree port at the flow's limit of
