@@ -636,6 +636,27 @@ the fix and the test or run that covers each.
        (+290 ps setup at WC, -6 ps hold at BC); make synth-wst on the RTL of
        3a4edd1 (+110 ps and +8 ps, as with the old SDC); make synth-ports
        for the input-to-output paths.
+   * - C-30
+     - After the mac, wgen and dl fixes, ``make synth-ports`` still found
+       paths through logic alone from a unit input to a unit output
+       outside the weight-store loop: ``cfg_root`` to the valid outputs of
+       gram and post, ``psel`` and ``penable`` to ``pready`` and
+       ``pslverr`` in seq, ``che_wr_valid`` to the grants of wst, and the
+       schedule lookup from ``ing_sched_slot`` and ``ing_sched_symbol`` to
+       ``seq_sched_class``. Each such path leaves a budget that the
+       half-period rule cannot split between the two units.
+     - medium
+     - gram and post register the tree role, so a ROLE write reaches them
+       a cycle later. seq drives ``pready`` and ``pslverr`` from their
+       registers, which are set only inside an access phase. seq exports
+       its schedule table flops and ing looks the class up itself, in the
+       same cycle as before. che's estimate write is a request of the
+       weight-store loop in ``syn/nkr.sdc``, because it takes the store's
+       port ahead of every request.
+     - make synth-ports (26 paths, all inside the loop, and the shared
+       ports equal to the list of ``syn/nkr.sdc``); make test-gram,
+       test-post, test-seq, test-ing, test-smoke, test-regs, test-resets,
+       test-tree_pair, test-reconfig.
 
 4. Review of the uplink hold
 ============================

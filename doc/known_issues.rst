@@ -74,7 +74,6 @@ setup of mac at full size                 not measured on this release's RTL.
                                           register, but ``make synth-mac`` on
                                           this RTL did not finish in time on a
                                           loaded machine
-SYNTH_PORTS_ROW
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
