@@ -504,16 +504,26 @@ attempts.
 | link_tx at 64_16_273 | 2,629 and 8 RAM macros | 1,829 | -232.6 | the repair stopped at the buffer limit after 3,279 hold buffers with -146.5 ps left, at the write-data registers of the replay RAM |
 | link_rx at 64_16_273 | 2,031 | 270 | -188.0 | the repair stopped at the buffer limit after 1,375 hold buffers with -108.6 ps left, at the line input registers |
 
-A fix belongs in `syn/nkr.sdc`, which the layout shares with synthesis. The
-unit-port delays could be given against a virtual clock whose latency is
-the insertion delay of the tree, so that a unit input is launched as late
-as the register that takes it. That is not done in this release, so these
-layouts are listed as misses (Known Issues).
+The unit-port delays of `syn/nkr.sdc` now follow the clock tree in a
+layout. The clock tree stage (`syn/pnr_cts.tcl`, run before its hold
+repair) names the register clock pin of median insertion delay and gives
+every unit-port delay again with that pin as its reference, so that a unit
+input is launched about as late as the register that takes it. Chip and
+APB ports keep the port clock, and synthesis, which has no tree, times as
+before (`make synth-seq` gave the same row with the old and the new SDC). A
+virtual clock was not used, because OpenROAD keeps a virtual clock ideal and
+its latency is one figure for both corners, where the tree of wst is about
+55 ps slower at WC than at BC.
 
-The line inputs of link_rx carry the names of nkr_link_rx, so that
-layout gave them the 20 ps minimum of unit ports, where the chip ports
-`up_rx_*` of link have 100 ps. It was the second attempt at link and was
-not repeated with a renaming top.
+With this SDC a third attempt at wst at 16_4_2, on the RTL of 3a4edd1
+(before the uplink hold), passed the clock tree stage with 109 endpoints
+with hold violations (worst -18.0 ps), repaired with 128 hold buffers, and
+global routing with +20.8 ps setup. Detailed routing had 10,466 violations
+after its first iteration at 13.9 GB and was stopped there to free the
+machine's memory for the CI run, so it is not a finished layout, and no
+layout of the present wst RTL was started. link_rx now has a renaming top
+(`syn/pnr_link_rx.v`) that gives its line inputs the chip-port names
+`up_rx_*`. ing_align, link_tx and link_rx were not laid out again.
 
 Two other layouts stopped before routing for reasons of their own. In the
 clock tree stage of wgen_in (20,663 cells and 11 RAM macros after
@@ -524,9 +534,9 @@ failed before any timing repair. The weight loads of wgen (wgen_ld) have
 because the die perimeter holds 1,240 pin positions. Both were the two
 attempts at wgen. The estimate reads of gram (gram_read), tried after the
 complex MAC of gram had finished, stopped in the same way with 2,989 port
-bits against 2,860 positions. A stage of that kind needs a larger die than
-the utilization of `syn/config.mk` gives, which is a setting of synthesis
-and is not changed in this release.
+bits against 2,860 positions. `syn/config.mk` now gives wgen_ld a
+utilization of 1 % and gram_read 30 %, for about 10 % more pin positions
+than port bits, but neither was laid out again.
 
 ## Gate-level checks
 
