@@ -972,8 +972,9 @@ the last Gram beat to the last inverse beat. It holds two cycles that were
 added for setup at full size, one register between the capture FIFO and the
 row maxima and one split multiply at the entry of the row fields, and was
 268 cycles before them. The other rows are those of the tree_quad_full run
-of the RTL before that change, so the total is that run's 958 cycles plus
-the two. It meets the deadline by 23 cycles. The hops up take 89
+of the RTL before that change. The total is that of ``make accept``
+(tree_quad_full) on commit d74bf7f, whose deepest leaf was ready within 960
+cycles, so it meets the deadline by 23 cycles. The hops up take 89
 cycles more than planned. Each hop up adds about 100 cycles from tag beat to
 tag beat, 49 of them on the line, and the merged frame of 56 beats takes 71
 cycles to enter inv at the root. Each hop down adds about 95 cycles. inv and

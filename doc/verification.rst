@@ -895,7 +895,12 @@ were ready within 768, 864, 865 and 958 cycles of their last pilot beat on
 chips 0 to 3, timed exactly, which meets the 2 us (983-cycle) target on the
 deepest leaf by 25 cycles. The architecture document (section 7) splits the
 leaf's time into its steps. The polled figures were 808, 904, 905 and 996
-cycles, 30 to 40 cycles above the exact ones.
+cycles, 30 to 40 cycles above the exact ones. On commit d74bf7f, with the
+two cycles added to inv, the registered mac and wgen ports and the uplink
+hold, it passed again (400 s of CPU time for the run) with the same error,
+latency and stall figures and every bundle valid. The bundles were ready
+within 768, 866, 868 and 960 cycles (polled 808, 904, 908 and 998), and the
+output digest was 5fe14161f9dda48d.
 
 The deadline is decided on the exact figure, not by the bundle timeout.
 The interface datasheet (section 6.7) lets a bundle that becomes ready

@@ -54,7 +54,7 @@ The state of each part is given below. What does not yet work is listed in
 | --- | --- |
 | ing, che, wst, gram, inv, wgen, mac, post, seq, link, dl | built, unit tests pass (`make test`) |
 | one-chip uplink | every top-level test passes bit for bit against the model, at one RE every four cycles |
-| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a core reset of a child or of the root, a child whose downward line stalls across the next pilot and a child that takes its input up to the datasheet's skew behind the root, after which the next slot has every bundle valid on every chip; four 64-antenna chips have every bundle valid at CFG_BTO 983 and their weights within 958 cycles of the 983-cycle deadline, timed exactly on the previous inverter (below) |
+| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a core reset of a child or of the root, a child whose downward line stalls across the next pilot and a child that takes its input up to the datasheet's skew behind the root, after which the next slot has every bundle valid on every chip; four 64-antenna chips have every bundle valid at CFG_BTO 983 and their weights within 960 cycles of the 983-cycle deadline, timed exactly |
 | downlink | every beat matches the downlink model on one chip and on trees of two and four chips, at one RE every four cycles with the array free |
 
 ## Documents
@@ -131,7 +131,7 @@ requirements.
 | the same at 100 PRBs a point | -54.0 dB, 0.034 dB | below -45 dB, 0.2 dB | `make accept` (accuracy_full) |
 | two 16-antenna chips, weights ready and RE latency | 414 cycles (842 ns), 164 cycles (334 ns) | 2 us, 2.5 us | `make test-tree_pair` |
 | four 16-antenna chips in a tree of depth two, weights ready, RE latency | 516 cycles (1.05 us) timed exactly, 280 cycles (570 ns) | 2 us, 2.5 us | `make test-tree_quad` |
-| four 64-antenna chips over 273 PRBs, two slots at CFG_BTO 983, weights ready per chip timed at the store's valid write (root, middle, middle, deepest leaf), RE latency | 768, 864, 865 and 958 cycles (1.95 us on the deepest leaf) over all 272 bundles, every bundle valid, 304 cycles (618 ns), all 72,072 outputs bit-exact | 2 us, 2.5 us | `make accept` (tree_quad_full, on b5a7208 and on f75a86b) |
+| four 64-antenna chips over 273 PRBs, two slots at CFG_BTO 983, weights ready per chip timed at the store's valid write (root, middle, middle, deepest leaf), RE latency | 768, 866, 868 and 960 cycles (1.95 us on the deepest leaf) over all 272 bundles, every bundle valid, 304 cycles (618 ns), all 72,072 outputs bit-exact | 2 us, 2.5 us | `make accept` (tree_quad_full, on d74bf7f) |
 | four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 714 cycles (1.45 us), 506 cycles (1.03 us), outputs bit-exact | reported | `make test-tree_crc` |
 | sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, all 27 points | worst error -58.7 dB, SINR error 0.019 dB, weights 951 cycles timed exactly at a64_l16_c4 (other points by a poll, up to 894), latency 64 cycles on one chip, 185 on two and 304 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
 | 136 one-PRB bundles at the reset value of CFG_BTO (32,768 cycles), last bundle ready | 5,575 cycles on a 64-antenna chip, 9,238 on a 128-antenna chip, 5,719 on two 64-antenna chips, every bundle valid and every RE exact | every bundle valid | `make accept` (bundles_1prb_full, on bdc4418 and on f75a86b) |
@@ -152,9 +152,8 @@ requirements.
 
 The accept runs accuracy_full, reconfig_full, dl_leakage_full and
 tree_dl_leakage_full were run on the previous release's RTL and not again.
-tree_quad_full was run to its end on commit f75a86b and again on b5a7208,
-which holds the gram merge change of this release, with the same figures and
-output digest. bundles_1prb_full was run on f75a86b and again on bdc4418,
+tree_quad_full was run to its end on commit d74bf7f, which holds the
+inverter, mac, wgen and weight-store changes of this release. bundles_1prb_full was run on f75a86b and again on bdc4418,
 with the same figures and output digests. The
 a64_l16_c4 point of tree_sweep was run before the replicated arithmetic was
 moved into modules of its own, and uc1_full was not run to its end on this
