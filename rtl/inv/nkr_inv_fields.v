@@ -409,7 +409,8 @@ module nkr_inv_fields #(
 
   nkr_inv_recip #(
       .MANT_W(W),
-      .EXP_W (EXP_W)
+      .EXP_W (EXP_W),
+      .SPLIT (1)
   ) u_recip_t (
       .clk     (clk),
       .en      (1'b1),
@@ -489,7 +490,8 @@ module nkr_inv_fields #(
 
   nkr_inv_recip #(
       .MANT_W(W),
-      .EXP_W (EXP_W)
+      .EXP_W (EXP_W),
+      .SPLIT (1)
   ) u_recip_u (
       .clk     (clk),
       .en      (1'b1),

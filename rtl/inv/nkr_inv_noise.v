@@ -341,7 +341,8 @@ module nkr_inv_noise #(
 
   nkr_inv_recip #(
       .MANT_W(MANT_W),
-      .EXP_W (EXP_W)
+      .EXP_W (EXP_W),
+      .SPLIT (1)
   ) u_recip (
       .clk     (clk),
       .en      (1'b1),

@@ -6,7 +6,8 @@
 
 module nkr_inv_recip #(
     parameter MANT_W = 24,
-    parameter EXP_W  = 10
+    parameter EXP_W  = 10,
+    parameter SPLIT  = 0
 ) (
     input                      clk,
     input                      en,
@@ -74,40 +75,62 @@ module nkr_inv_recip #(
   end
 
   // --------------------------------------------------------------------------
-  // Cycle 2, seed * (2^V_W - v) as two partial products of ~v
+  // Cycle 2, seed * (2^V_W - v)
   // --------------------------------------------------------------------------
-  // The product is split at half of the seed and the +1 of the negation is
-  // folded into the sum in cycle 3, because the whole multiply-add missed
-  // setup in one cycle. The sum is taken modulo 2^(Y_W-1) as before.
-  localparam SEED_H = 6;
-  localparam PP_W = V_W + SEED_H;
-
   // The complement is sized on its own, before the product widens it
   wire [V_W-1:0] recip_v_not = ~recip_v_c2;
-  wire [PP_W-1:0] recip_v_not_w = {{SEED_H{1'b0}}, recip_v_not};
-  wire [PP_W-1:0] recip_seed_lo = {{V_W{1'b0}}, recip_seed_c2[SEED_H-1:0]};
-  wire [PP_W-1:0] recip_seed_hi = {{V_W{1'b0}}, recip_seed_c2[11:SEED_H]};
-  wire [PP_W-1:0] recip_pp_lo = recip_seed_lo * recip_v_not_w;
-  wire [PP_W-1:0] recip_pp_hi = recip_seed_hi * recip_v_not_w;
-  reg [PP_W-1:0] recip_pp_lo_c3;
-  reg [PP_W-1:0] recip_pp_hi_c3;
-  reg [11:0] recip_seed_c3;
+  wire [Y_W-2:0] recip_y;
   reg signed [EIN_W-1:0] recip_exp_c3;
 
   always @(posedge clk) begin
     if (en) begin
-      recip_pp_lo_c3 <= recip_pp_lo;
-      recip_pp_hi_c3 <= recip_pp_hi;
-      recip_seed_c3  <= recip_seed_c2;
-      recip_exp_c3   <= EXP_BIAS - recip_exp_c2;
+      recip_exp_c3 <= EXP_BIAS - recip_exp_c2;
     end
   end
 
+  generate
+    if (SPLIT) begin : g_split
+      // Two partial products at half of the seed, summed with the +1 of the
+      // negation in cycle 3, where the whole multiply-add missed setup in
+      // one cycle. The sum is taken modulo 2^(Y_W-1) as in the single form.
+      localparam SEED_H = 6;
+      localparam PP_W = V_W + SEED_H;
+
+      wire [PP_W-1:0] recip_v_not_w = {{SEED_H{1'b0}}, recip_v_not};
+      wire [PP_W-1:0] recip_seed_lo = {{V_W{1'b0}}, recip_seed_c2[SEED_H-1:0]};
+      wire [PP_W-1:0] recip_seed_hi = {{V_W{1'b0}}, recip_seed_c2[11:SEED_H]};
+      reg [PP_W-1:0] recip_pp_lo_c3;
+      reg [PP_W-1:0] recip_pp_hi_c3;
+      reg [11:0] recip_seed_c3;
+
+      always @(posedge clk) begin
+        if (en) begin
+          recip_pp_lo_c3 <= recip_seed_lo * recip_v_not_w;
+          recip_pp_hi_c3 <= recip_seed_hi * recip_v_not_w;
+          recip_seed_c3  <= recip_seed_c2;
+        end
+      end
+
+      assign recip_y = {recip_pp_hi_c3, {SEED_H{1'b0}}}
+          + {{(Y_W - 1 - PP_W) {1'b0}}, recip_pp_lo_c3} + {{(Y_W - 13) {1'b0}}, recip_seed_c3};
+    end else begin : g_single
+      // The +1 of the negation is folded into the sum
+      wire [Y_W-2:0] recip_y_prod = {{(V_W - 12) {1'b0}}, recip_seed_c2} * recip_v_not;
+      reg  [Y_W-2:0] recip_y_c3;
+
+      always @(posedge clk) begin
+        if (en) begin
+          recip_y_c3 <= recip_y_prod + {{(Y_W - 13) {1'b0}}, recip_seed_c2};
+        end
+      end
+
+      assign recip_y = recip_y_c3;
+    end
+  endgenerate
+
   // --------------------------------------------------------------------------
-  // Cycle 3, sum of the partial products, normalize
+  // Cycle 3, normalize
   // --------------------------------------------------------------------------
-  wire [Y_W-2:0] recip_y = {recip_pp_hi_c3, {SEED_H{1'b0}}}
-      + {{(Y_W - 1 - PP_W) {1'b0}}, recip_pp_lo_c3} + {{(Y_W - 13) {1'b0}}, recip_seed_c3};
   wire signed [Y_W-1:0] recip_y_s = {1'b0, recip_y};
   wire signed [MANT_W-1:0] recip_im_unused;
   wire recip_zero_unused;
