@@ -549,10 +549,21 @@ the fix and the test or run that covers each.
        valid of an elimination step leaves a flop. inv latency rises from
        268 to 270 cycles and its accept interval from 77 to 78 at 16
        layers, and the results stay bit-exact to the model.
-     - make test-inv (15 of 15, bit-exact); make test-smoke,
-       test-uc1_short, test-tree_pair (weights ready within the deadline);
-       make synth-inv (-10 ps at two end points, the elimination step
-       +58 ps; known issues, section 3).
+       A second change cleared the two end points still at -10 ps and
+       -2 ps. The reciprocals of the row fields and of the noise stage form
+       their Newton product as two partial products at half of the seed,
+       which the normalize cycle sums with the seed. The reciprocal of the
+       elimination step keeps the single product, because the split form
+       there gave -118 ps in that module in one run. In the sum of squares
+       a shift past the width of the sum clears the squares one cycle
+       earlier, so the shifter takes only even amounts. Latency and accept
+       interval are unchanged.
+     - make test-inv (15 of 15, bit-exact, 270 cycles and 78 at most at 16
+       layers); make test-smoke, test-uc1_short, test-tree_pair (weights
+       ready within the deadline) on the first change only; make synth-inv
+       (setup +36 ps at WC with no failing end point, worst from one
+       elimination step to the next, hold -2 ps at BC at register-file
+       write data before repair; the first change alone gave -10 ps).
 
 4. Review of the uplink hold
 ============================

@@ -19,8 +19,8 @@ The features below are not built or not yet shown at the top level.
 feature                                     state
 ==========================================  ==========================================
 make synth on the full design               every unit has a full-size row on this
-                                            release's RTL, and inv, mac and wgen
-                                            miss setup (section 3, README,
+                                            release's RTL, and mac and wgen miss
+                                            setup (section 3, README,
                                             Synthesis)
 make pnr                                    eleven layouts finished on this
                                             release with no negative slack and no
@@ -57,14 +57,6 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-setup of inv at full size                 -10 ps at two end points, the
-                                          seed times 2 - v product of the
-                                          reciprocal of 1/u in
-                                          ``nkr_inv_fields`` and the sum of
-                                          squares of ``nkr_inv_rows`` (-2 ps),
-                                          after the fix of design review C-24
-                                          moved the worst path from -304 ps
-                                          (``make synth-inv``)
 setup of mac at full size                 -201 ps from ``dl_mac_set`` to
                                           ``mac_dl_ready``, a path through mac
                                           between two ports that carry the
