@@ -550,10 +550,21 @@ the fix and the test or run that covers each.
        valid of an elimination step leaves a flop. inv latency rises from
        268 to 270 cycles and its accept interval from 77 to 78 at 16
        layers, and the results stay bit-exact to the model.
-     - make test-inv (15 of 15, bit-exact); make test-smoke,
-       test-uc1_short, test-tree_pair (weights ready within the deadline);
-       make synth-inv (-10 ps at two end points, the elimination step
-       +58 ps; known issues, section 3).
+       A second change cleared the two end points still at -10 ps and
+       -2 ps. The reciprocals of the row fields and of the noise stage form
+       their Newton product as two partial products at half of the seed,
+       which the normalize cycle sums with the seed. The reciprocal of the
+       elimination step keeps the single product, because the split form
+       there gave -118 ps in that module in one run. In the sum of squares
+       a shift past the width of the sum clears the squares one cycle
+       earlier, so the shifter takes only even amounts. Latency and accept
+       interval are unchanged.
+     - make test-inv (15 of 15, bit-exact, 270 cycles and 78 at most at 16
+       layers); make test-smoke, test-uc1_short, test-tree_pair (weights
+       ready within the deadline) on the first change only; make synth-inv
+       (setup +36 ps at WC with no failing end point, worst from one
+       elimination step to the next, hold -2 ps at BC at register-file
+       write data before repair; the first change alone gave -10 ps).
    * - C-25
      - ``mac_dl_ready`` was decoded from the inputs ``dl_mac_set``,
        ``dl_mac_zero`` and ``wgen_mac_row_valid``. ``dl_mac_set`` and
@@ -574,8 +585,9 @@ the fix and the test or run that covers each.
        dl_layer_change and dl_bind_gap on a16_l4_c1 and a64_l16_c1 (15 of
        15, dl_calib again taking 38 and 26 REs with the output held), and
        dl_bind_gap and tree_pair on a16_l4_c2 (3 of 3). tree_dl and the
-       other tree builds were not run on this RTL. make synth-mac on
-       this RTL did not finish in this release (known issues, section 3).
+       other tree builds were not run on this RTL before the CI run. make
+       synth-mac on the RTL of 6a8725a gave +243 ps setup at WC with no
+       failing end point and -2 ps hold at BC at register-file write data.
    * - C-26
      - wgen passed the store's read data and metadata to the array through
        one buffer, between two ports with the half-period budget, and
@@ -599,8 +611,8 @@ the fix and the test or run that covers each.
      - low
      - dl registers the three inputs and applies them one cycle later.
      - A search of the elaborated RTL of nkr_top for paths from a unit
-       input to a unit output through no flip-flop (not a make target),
-       which found none in mac, wgen and dl after the change; make test-dl
+       input to a unit output through no flip-flop, which found none in
+       mac, wgen and dl after the change (make synth-ports now makes it); make test-dl
        and the top-level downlink tests.
    * - C-28
      - The calibration coefficient of each antenna lane was selected by

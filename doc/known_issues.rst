@@ -19,10 +19,8 @@ The features below are not built or not yet shown at the top level.
 feature                                     state
 ==========================================  ==========================================
 make synth on the full design               every unit has a full-size row on this
-                                            release's RTL except mac, whose run
-                                            on its last RTL did not finish, and
-                                            inv misses setup
-                                            (section 3, README, Synthesis)
+                                            release's RTL and meets setup at WC
+                                            (README, Synthesis)
 make pnr                                    eleven layouts finished on this
                                             release with no negative slack and no
                                             route DRC, seq whole at full size, a
@@ -58,22 +56,6 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-setup of inv at full size                 -10 ps at two end points, the
-                                          seed times 2 - v product of the
-                                          reciprocal of 1/u in
-                                          ``nkr_inv_fields`` and the sum of
-                                          squares of ``nkr_inv_rows`` (-2 ps),
-                                          after the fix of design review C-24
-                                          moved the worst path from -304 ps
-                                          (``make synth-inv``)
-setup of mac at full size                 not measured on this release's RTL.
-                                          The path of the previous RTL's miss
-                                          (-201 ps from ``dl_mac_set`` to
-                                          ``mac_dl_ready``) no longer exists,
-                                          because ``mac_dl_ready`` is a
-                                          register, but ``make synth-mac`` on
-                                          this RTL did not finish in time on a
-                                          loaded machine
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
