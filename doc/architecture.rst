@@ -1037,14 +1037,16 @@ so one cycle holds three segments in two units. ``syn/nkr.sdc`` gives this
 loop its own budgets instead of the half period that other shared ports get.
 The budgets below hold for the ports ``wgen_rd_req``, ``wgen_wr_req``,
 ``gram_rd_req``, ``ld0_rd_req``, ``ld1_rd_req`` and the five matching
-``wst_*_gnt`` outputs. A unit that changes one of these segments must keep it
-within its budget.
+``wst_*_gnt`` outputs. che's estimate write ``che_wr_valid`` takes the store's
+port ahead of every request, so it is budgeted as a request too, although che
+drives it from a register. A unit that changes one of these segments must
+keep it within its budget.
 
 ==================================  =========  ===========
 segment                             budget ps  measured ps
 ==================================  =========  ===========
 requester clock to request          450        315
-request to grant in wst             500        299
+request to grant in wst             500        302
 grant to requester register         1,085      532
 ==================================  =========  ===========
 

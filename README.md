@@ -197,58 +197,43 @@ run gave +380 ps, in 4 min and 1.1 GB against 23 min and 7.4 GB. Models
 made at the driving cell of the SDC alone gave +435 ps, because one
 unbuffered register drives every complex MAC with a 497 ps slew.
 
-The figures below are those of `make synth-<unit>` on this release. The RTL
-column gives the commit whose RTL of that unit was run. The cells and area
-of a unit with kept modules count every copy.
+The figures below are those of `make synth-<unit>` on this release, with
+the SDC of the same commit. The RTL column gives the commit whose RTL of that
+unit was run. The cells and area of a unit with kept modules count every
+copy.
 
 | unit | cells | area, um^2 | setup WC, ps | hold BC, ps | wall time | peak memory | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| seq | 25,241 | 3,436 | +290 | -6 at the `irq` output (register to register +31) | 1 min | 0.5 GB | 8cd8eb0 |
-| ing | 109,946 | 17,215 | +498 | -2 at a register file's write data | 39 min | 0.8 GB | 21df859 |
-| che | 1,206,995 | 185,666 | +124 | -22 at the pilot table's write data (register to register -2) | 34 min | 2.3 GB | 8cd8eb0 |
-| wst | 143,410 | 264,812 | +110 | +8 | 19 min | 1.2 GB | 3a4edd1 |
-| gram | 1,495,413 | 191,795 | +200 | +2 | 8 min | 3.5 GB | 8cd8eb0 |
-| inv | 1,994,804 | 248,867 | -304 at 2,829 end points | -2 | 35 min | 2.2 GB | 83d0623 |
-| wgen | 135,438 | 39,135 | -35 at 3,456 end points | -2 | 12 min | 1.0 GB | 8cd8eb0 |
-| mac | 3,368,840 | 428,934 | -201 at one end point | -2 | 45 min | 5.0 GB | 8cd8eb0 |
-| post | 264,402 | 56,986 | +201 | -2 | 12 min | 1.6 GB | 8cd8eb0 |
+| seq | 24,532 | 3,356 | +599 | -6 at the `irq` output (register to register +31) | 1 min | 0.5 GB | 6bccd40 |
+| ing | 110,354 | 17,208 | +373 | -2 at a register file's write data | 7 min | 0.8 GB | 6bccd40 |
+| che | CHE_CELLS | CHE_AREA | CHE_SETUP | CHE_HOLD | CHE_WALL | CHE_PEAK | 6bccd40 |
+| wst | 144,367 | 264,945 | +198 | +8 | 22 min | 1.2 GB | 6bccd40 |
+| gram | 1,493,662 | 191,557 | +200 | +2 | 8 min | 1.1 GB | 6bccd40 |
+| inv | 1,976,033 | 247,052 | +36 | -2 | 33 min | 2.3 GB | 49cdfb6 |
+| wgen | 143,612 | 40,852 | +135 | -2 | 16 min | 1.2 GB | 6bccd40 |
+| mac | 3,364,580 | 427,242 | +243 | -2 | 47 min | 5.0 GB | 6a8725a |
+| post | 263,817 | 56,954 | +130 | -2 | 12 min | 1.6 GB | 6bccd40 |
 | link | 160,087 | 50,402 | +439 | -6 at the registered `tx_ctrl` and `tx_valid` outputs of its three ports (-2 at a register file's write data) | 14 min | 1.1 GB | f75a86b |
-| dl | 417,278 | 56,185 | +324 | -2 | 11 min | 1.1 GB | 8cd8eb0 |
+| dl | 420,329 | 56,519 | +360 | -2 | 11 min | 1.1 GB | 6bccd40 |
 
-The wall times are those of a machine loaded two to six times over its
-cores. The area includes the RAM macros, of which wst holds 153 and link 96.
-seq, post, gram and mac were run by `make synth` of commit 8cd8eb0, whose
-synthesis and flat timing steps are those of this release. The netlists of
-gram and mac from those runs (4 min and 3.5 GB, 10 min and 2.3 GB, after
-which mac's database step ran out of memory) were then timed with the
-models (4 min and 1.1 GB, 35 min and 5.0 GB). ing and link were not run
-again, because nothing in their RTL has changed since their runs except an
-elaboration check of NKR_LINK_FLUSH_CYC, and none of their ports changed
-class.
-wst was run again on the RTL of 3a4edd1, after a slot was made to stay held
-while its bundle is in progress, and gave +110 ps where the RTL of 8cd8eb0
-gave +140 ps.
-The rows of mac, wgen and dl are of RTL older than this release's. mac now
-registers `mac_dl_ready`, wgen registers the store's read data and metadata
-before the array, and dl registers its configuration inputs and the lane
-coefficients, so the mac and wgen misses below are of paths that no longer
-exist. `make synth-wgen` on the present RTL gave +135 ps setup at WC (at
-the loop segment of `wgen_wr_req`, register to register +891 ps) and -2 ps
-hold at BC at a register file's write data. `make synth-mac` on the
-present RTL did not finish in time, and dl was not run again.
+Every unit meets setup at WC. The wall times are those of a machine loaded
+two to six times over its cores. The area includes the RAM macros, of which
+wst holds 153 and link 96. The RTL of mac at 6a8725a and of every unit at
+6bccd40 is that of this release, and inv's RTL changed last at 49cdfb6.
+link was not run again, because nothing in its RTL has changed since
+f75a86b except an elaboration check, and none of its ports changed class.
 
-The setup misses are the following.
-
-| unit | worst path | cause |
-| --- | --- | --- |
-| inv | `u_rows` elastic FIFO read to the row maxima `rmax_q` and `emax_q`, -304 ps, and the squares, field and noise stages down to -143 ps | the FIFO read mux and the compare tree of the row maxima share one cycle, and the elimination step itself misses by 91 ps at the 24x24 multiplies of its update lanes |
-| mac | `dl_mac_set` to `mac_dl_ready`, -201 ps, one end point | a path from a port driven through logic to another, so the two half periods leave nothing for the five gates in mac |
-| wgen | `wst_rd_data`, `wst_ld0_meta` and `wst_ld1_meta` to the array outputs, -35 ps, 3,456 end points | one buffer between two ports that both carry the half-period budget |
-
-The register-to-register slack of mac is +648 ps and that of wgen +891 ps.
-The mac and wgen misses are budget conflicts of paths that cross a unit
-through logic, which the half-period rule cannot split. They need a budget
-of their own, as the weight-store grant loop has, or a register at one end.
+The three misses of the previous release were fixed in the RTL. In inv a
+register now sits between the capture FIFO and the row maxima, the wide
+multiplies of the update lanes, row fields and noise stage are split over
+the next add, and the reciprocals of the row fields and noise stage form
+their Newton product as two partial products, which adds two cycles to its
+latency (270 cycles at 16 layers). mac registers `mac_dl_ready`, which had
+been decoded from `dl_mac_set` between two half-period ports (-201 ps),
+and wgen registers the store's read data and metadata before the array
+(-35 ps). The worst path of inv now runs from one elimination step to the
+next, and +36 ps is a thin margin: the same elimination step gave +58 ps
+with its reciprocal's product whole and -118 ps with it split.
 
 che missed by 28 ps at 92 end points when its accumulator was flattened into
 it, because ABC drove the select of the accumulator RAM's read hold, 1,664
@@ -266,10 +251,14 @@ straight into its table macro.
 
 `make synth-ports` lists the unit ports driven through logic after their
 last register, from the elaborated default build, and fails if the shared
-ports of `syn/nkr.sdc` differ. On this release it added the read data and
-metadata outputs of wst (`wst_rd_data`, `wst_ld0_meta`, `wst_ld1_meta`) and
-`wgen_mac_mu_data`, which leave through the RAM wrapper's row and hold
-muxes and had been timed as registered.
+ports of `syn/nkr.sdc` differ. It also lists every path through logic alone
+from a unit input to a unit output and fails on any outside the weight-store
+request and grant loop. On this release it finds 26 such paths, all inside
+the loop, and 101 shared ports equal to the list of `syn/nkr.sdc`. The paths
+it found outside the loop were removed in the RTL (design review C-25 to
+C-27 and C-30): gram and post register the tree role, seq drives `pready`
+and `pslverr` from registers and exports its schedule table, which ing now
+looks up itself, and che's estimate write counts as a request of the loop.
 
 The weight-store grant loop segments (architecture document, section 8.1)
 are reported by `syn/timing.tcl` in `loop_segments.txt` of each unit that
@@ -283,21 +272,22 @@ has loop ports. They are given below against their budgets from
 | launch | `ld0_rd_req` | wgen | 450 | 159 | +291 |
 | launch | `ld1_rd_req` | wgen | 450 | 157 | +293 |
 | launch | `gram_rd_req` | gram | 450 | 250 | +200 |
-| grant | `wgen_rd_req` | wst | 500 | 298 | +202 |
-| grant | `wgen_wr_req` | wst | 500 | 295 | +205 |
-| grant | `gram_rd_req` | wst | 500 | 299 | +201 |
-| grant | `ld0_rd_req` | wst | 500 | 177 | +323 |
-| grant | `ld1_rd_req` | wst | 500 | 293 | +207 |
+| grant | `wgen_rd_req` | wst | 500 | 302 | +198 |
+| grant | `wgen_wr_req` | wst | 500 | 298 | +202 |
+| grant | `gram_rd_req` | wst | 500 | 298 | +202 |
+| grant | `ld0_rd_req` | wst | 500 | 258 | +242 |
+| grant | `ld1_rd_req` | wst | 500 | 296 | +204 |
+| grant | `che_wr_valid` | wst | 500 | 258 | +242 |
 | capture | `wst_wgen_rd_gnt` | wgen | 1,085 | 236 | +849 |
 | capture | `wst_wgen_wr_gnt` | wgen | 1,085 | 532 | +553 |
-| capture | `wst_ld0_rd_gnt` | wgen | 1,085 | 233 | +852 |
+| capture | `wst_ld0_rd_gnt` | wgen | 1,085 | 226 | +859 |
 | capture | `wst_ld1_rd_gnt` | wgen | 1,085 | 233 | +852 |
 | capture | `wst_gram_rd_gnt` | gram | 1,085 | 216 | +869 |
 
-The worst segments, 315 ps to launch, 299 ps to grant and 532 ps to capture,
-add up to 1,146 ps of the 2,035 ps cycle. The grant figures are those of wst
-on the RTL of 3a4edd1, and the launch and capture figures those of wgen and
-gram on 8cd8eb0.
+The worst segments, 315 ps to launch, 302 ps to grant and 532 ps to capture,
+add up to 1,149 ps of the 2,035 ps cycle. All are from the runs of the
+table above on 6bccd40. che's estimate write (`che_wr_valid`) leaves a
+register in che, so it has no launch segment.
 
 ## Layout
 
