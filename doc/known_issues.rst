@@ -56,6 +56,17 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
+cover point ``c_ld_mismatch`` of wst     no top-level coverage run has a load
+(``make coverage``)                       answered MISMATCH since queued uplink
+                                          data hold their generation, so wst's
+                                          cover points are at 2 of 3. The wst
+                                          unit test checks MISMATCH answers of
+                                          both load ports, but ``make
+                                          coverage`` collects the top-level
+                                          coverage builds only. A top-level
+                                          case would need data queued past
+                                          CFG_BTO after the next pilot (listed
+                                          in ``dv/tests/known_failures.txt``)
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps
