@@ -56,7 +56,7 @@ The failing runs and missed or unmeasured targets are listed below.
 ========================================  ==========================================
 test or target                            reason
 ========================================  ==========================================
-cover point ``c_ld_mismatch`` of wst     no top-level coverage run has a load
+cover point ``c_ld_mismatch`` of wst      no top-level coverage run has a load
 (``make coverage``)                       answered MISMATCH since queued uplink
                                           data hold their generation, so wst's
                                           cover points are at 2 of 3. The wst
