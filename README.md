@@ -206,7 +206,7 @@ copy.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | seq | 24,532 | 3,356 | +599 | -6 at the `irq` output (register to register +31) | 1 min | 0.5 GB | 6bccd40 |
 | ing | 110,354 | 17,208 | +373 | -2 at a register file's write data | 7 min | 0.8 GB | 6bccd40 |
-| che | CHE_CELLS | CHE_AREA | CHE_SETUP | CHE_HOLD | CHE_WALL | CHE_PEAK | 6bccd40 |
+| che | 1,206,995 | 185,666 | +124 | -22 at the pilot table's write data (register to register -2) | 43 min | 2.3 GB | 6bccd40 |
 | wst | 144,367 | 264,945 | +198 | +8 | 22 min | 1.2 GB | 6bccd40 |
 | gram | 1,493,662 | 191,557 | +200 | +2 | 8 min | 1.1 GB | 6bccd40 |
 | inv | 1,976,033 | 247,052 | +36 | -2 | 33 min | 2.3 GB | 49cdfb6 |
