@@ -18,9 +18,6 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-make synth on the full design               every unit has a full-size row on this
-                                            release's RTL and meets setup at WC
-                                            (README, Synthesis)
 make pnr                                    eleven layouts finished on this
                                             release with no negative slack and no
                                             route DRC, seq whole at full size, a

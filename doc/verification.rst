@@ -1436,9 +1436,67 @@ builds and pair of frame_wrap runs ran side by side. Every top-level CI run
 that remains passed in the ``.ci/run`` above (tree_stall_pilot as its
 listed failure), and the two added runs passed.
 
-======================================================================  ====
-The runs of tree_skew_bind, tree_slot_held, che_paths and che_sat came last.
-On a machine loaded about four times over its cores they took 47 s and 48 s
-(tree_skew_bind and tree_slot_held, a16_l4_c2 coverage build), 65 s
-(tree_skew_bind, a16_l4_c4), 33 s and 12 s (che_paths and che_sat, a16_l4_c1
-coverage build) of CPU time, about three and a half CPU minutes in all.
+======================================================================  ===========
+change                                                                  saved (s)
+======================================================================  ===========
+a16_l4_c4 no longer built in CI, its build                              387
+its runs                                                                649
+tree_quad and tree_reset_recover added to a16_l8_c4                     -206
+tree_cut_gram/a16_l8_c4/1 (the long cut stays)                          175
+reconfig/a16_l4_c1/2, commit_overlap/a16_l4_c1/2 and /3                 184
+resets/a64_l16_c1/2 and /3, tree_pair/a64_l16_c2/1                      119
+cover_flush/a16_l4_c2/2, tree_crc/a16_l4_c2/1                           86
+dl_bind_gap, dl_bits, dl_bundle_change, dl_layer_change on a16_l4_c1/1  64
+unit builds mac/32x8, wgen/32x8 and inv/8                               173
+design at -O1 (28 s for a64_l16_c1, estimated for seven builds)         about 180
+total                                                                   about 1,810
+======================================================================  ===========
+
+With the coverage data of the ``.ci/run`` above, merged without the runs
+that left the coverage builds and with the two added runs, ``make
+coverage``'s summary met every floor: every cover point, and at least
+91.5 % of lines (mac) and 91.5 % of branches (seq) of each unit. Leaving
+out reconfig/a16_l4_c1/1 or dl_calib/a16_l4_c1/1 as well put seq's branches
+at 89.8 %, so both stay in CI. The mutants run against the last build of
+each unit, which is unchanged, so ``make mutants`` runs the same builds and
+seeds as before.
+
+A ``.ci/run`` of the baseline commit f915766 on a clean clone with an
+empty HOME under ``taskset -c 0,1`` (``nproc`` 2) on this machine, while
+other jobs loaded its other six cores, took 77 min 2 s and 147 CPU minutes
+(138 user, 9 system), and passed. The same run of commit d74bf7f, which
+holds the changes above and the uplink hold, the registered mac, wgen, gram,
+post and seq ports and the new tests of this release, took 59 min 31 s and
+119 CPU minutes (111 user, 8 system), again beside other jobs on the other
+cores. In it ``make ci`` took 3,568 s, ``make test`` gave 117 passed, 0
+failed and no listed failure, ``make mutants`` killed 28 of 30 (M11 and M28
+waived), lint, elab and formal-ci passed (the weight-store proof in 23 s),
+and ``make coverage`` failed on the one cover point of wst that the uplink
+hold leaves unreached at the top level (``c_ld_mismatch``, now listed in
+``dv/tests/known_failures.txt`` and the known issues). Its builds took 56
+CPU minutes and its runs 56. The largest single jobs were the a16_l8_c4
+coverage build (533 s) and the long cut of tree_cut_gram (178 s), so the
+tail of the two-core run is short. A host twice as slow, as the 282-minute
+run above suggests, would need about two hours on two cores, which is the
+margin that is left. CCS
+
+Further savings that were weighed and not made:
+
+* The full-size unit builds (mac/64x16, wgen/64x16, dl/64x16 and inv/16,
+  about 390 s) could move to the accept suite, since a64_l16_c1 runs these
+  units at full size, but no coverage build has 64 antennas, so their
+  widths would then be checked only by the top-level tests.
+* The testbench could choose the chips and layers in use at run time, so
+  that one coverage build of a16_l8_c4 also runs the tests of a16_l4_c2,
+  which would save a build and the second coverage run of each tree test.
+  This changes ``tb_top`` and is left for a later release.
+* Keeping the testbench's own lines out of coverage (``coverage_off`` on
+  ``dv/top``) saved 4 % of the a16_l4_c1 coverage build and nothing in a
+  dl_overlap run, so it was not kept.
+
+The runs of tree_skew_bind, tree_slot_held, che_paths and che_sat came
+after the table above. On a machine loaded about four times over its cores
+they took 47 s and 48 s (tree_skew_bind and tree_slot_held, a16_l4_c2
+coverage build), 33 s and 12 s (che_paths and che_sat, a16_l4_c1 coverage
+build) of CPU time, and tree_hold_slots took 76 s (a16_l4_c2 coverage
+build). The a16_l4_c4 run of tree_skew_bind is in the accept suite.
