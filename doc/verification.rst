@@ -1478,7 +1478,12 @@ CPU minutes and its runs 56. The largest single jobs were the a16_l8_c4
 coverage build (533 s) and the long cut of tree_cut_gram (178 s), so the
 tail of the two-core run is short. A host twice as slow, as the 282-minute
 run above suggests, would need about two hours on two cores, which is the
-margin that is left. CCS
+margin that is left. A ``.ci/run`` of commit d57d73a on a clean clone with an
+empty HOME on all eight cores of this machine, with no other job, passed in
+16 min 32 s and 120 CPU minutes (111 user, 8 system). In it ``make test``
+gave 117 passed and 0 failed, ``make coverage`` passed with the listed wst
+cover point as its one XFAIL, ``make mutants`` killed 28 of 30 (M11 and M28
+waived), and lint, elab and formal-ci passed.
 
 Further savings that were weighed and not made:
 

@@ -102,18 +102,18 @@ CI runs `.ci/run`, which installs its Debian packages and runs `make ci`,
 which makes `lint`, `test`, `elab`, `mutants`, `coverage` and `formal-ci` in
 one make. The CI runs of the coverage builds (a16_l4_c1, a16_l4_c2 and
 a16_l8_c4) run once, on instrumented builds, for both test and coverage.
-A run of `.ci/run` on a clean clone of commit be734fa (this release less
+A run of `.ci/run` on a clean clone of commit d57d73a (this release less
 commits to documents) with an empty HOME, on this 8-core machine with no
-other job after its first two minutes, passed in 1,197 s and 154 CPU minutes (144 user and 10 system).
-In it `make test` gave 136 passed and 0 failed with 4 listed failures
-(tree_stall_pilot on two seeds and the wst unit step on two), `make
-coverage` met every floor, `make mutants` killed 28 of 30 (M11 and M28
-waived), and lint, elab and formal-ci passed. At that CPU time a two-core
-CI machine needs about 80 minutes. The run of commit 0f1abd5 on the idle
-machine took 939 s and 124 CPU minutes. The CPU time
-grows with the machine's load: the same run at commit e72cf8c, with other
-jobs loading the machine for its first half, took 190 CPU minutes and
-2,993 s (verification document, section 7.4).
+other job, passed in 16 min 32 s and 120 CPU minutes (111 user and 8
+system). In it `make test` gave 117 passed and 0 failed, `make coverage`
+met every floor but the one listed cover point of wst (`c_ld_mismatch`,
+Known Issues), `make mutants` killed 28 of 30 (M11 and M28 waived), and
+lint, elab and formal-ci passed. Under `taskset -c 0,1` (two cores), with
+other jobs on the other six cores, `.ci/run` of commit d74bf7f took 59 min
+31 s and 119 CPU minutes, where the previous release (f915766) took 77 min
+2 s and 147 CPU minutes. d74bf7f differs from d57d73a in the reciprocal of
+inv's row fields and noise stage and in the listed cover point, which was
+the one check that failed in that run (verification document, section 7.4).
 
 ## Measured results
 
