@@ -18,8 +18,8 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-make pnr                                    eleven layouts finished on this
-                                            release with no negative slack and no
+make pnr                                    eleven layouts finished on earlier
+                                            RTL with no negative slack and no
                                             route DRC, seq whole at full size, a
                                             complex MAC each of mac and gram, the
                                             rounding stage of mac at 16_4_2, an
@@ -30,7 +30,11 @@ make pnr                                    eleven layouts finished on this
                                             one update of an inv elimination step.
                                             No unit other than seq is laid out
                                             whole, and the stages that are not are
-                                            listed in the README (README, Layout)
+                                            listed in the README (README, Layout).
+                                            The RTL of seq, of the framing stage
+                                            of ing and of the inv update has
+                                            changed since their layouts, which
+                                            were not made again
 gate-level simulation of the whole netlist  nkr_top is synthesized whole, with each
                                             unit kept as a level of hierarchy, but no
                                             run holds every unit as gates. In
