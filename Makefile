@@ -19,7 +19,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 # Yosys and the flow hang in abc under a long TMPDIR.
 export TMPDIR  := /tmp
 
-.PHONY: all accept ci lint test elab coverage formal formal-ci mutants mutants-draw synth synth-ports synth-probe pnr \
+.PHONY: all accept ci lint test elab coverage formal formal-ci mutants mutants-draw synth synth-ports synth-probe pnr pnr-report \
         flow_home model numerics format-check clean FORCE
 all: lint test elab
 
@@ -473,6 +473,10 @@ pnr: $(FILELIST) flow_home
 	@echo "layout of $(PNR_UNIT) ($(pnr_top)) at build $(PNR_BUILD)"
 	@/usr/bin/time -v -o $(PNR_DIR)/$(PNR_NAME).time $(pnr_flow) finish > $(PNR_DIR)/$(PNR_NAME).log 2>&1 \
 	  || { echo "layout of $(PNR_NAME) failed, see $(PNR_DIR)/$(PNR_NAME).log" >&2; exit 1; }
+	@$(MAKE) --no-print-directory pnr-report
+
+# Corner report and table row of a finished layout
+pnr-report: flow_home
 	@$(pnr_flow) run RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners \
 	  > $(PNR_DIR)/$(PNR_NAME).corners.log 2>&1 \
 	  || { echo "corner report of $(PNR_NAME) failed, see $(PNR_DIR)/$(PNR_NAME).corners.log" >&2; exit 1; }

@@ -6,9 +6,10 @@
 # ----------------------------------------------------------------------------
 # Clocks
 # ----------------------------------------------------------------------------
-# The flow takes the synthesis target from the first clk_period line.
-set clk_period  2035.0
-set pclk_period 10000.0
+# The flow takes the synthesis target from the first clk_period line. pclk
+# is timed at its highest frequency, 350 MHz.
+set clk_period  2034.5
+set pclk_period 2857.0
 
 # The layout's clock tree hook (pnr_cts.tcl) sources this file a second time
 # with nkr_unit_reference set, and that pass gives the unit-port delays again
@@ -23,8 +24,15 @@ set has_pclk [expr {[llength [get_ports -quiet pclk]] > 0}]
 if {$has_pclk && !$reference_pass} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
 
-  # The APB bridge crosses through synchronizers only
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+  # The APB bridge passes its request and response as held words, each
+  # qualified by a flag that crosses through a two-flop synchronizer. Every
+  # path between the clocks is bounded by one clk period, so a held word
+  # settles before its qualifier leaves the synchronizer on either side.
+  # The clocks are unrelated, so hold between them is not checked.
+  set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] $clk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] $clk_period
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
 }
 
 # ----------------------------------------------------------------------------
@@ -37,9 +45,10 @@ set chip_in_min  100.0
 set chip_out_max 800.0
 set chip_out_min -50.0
 
-set apb_in_max   4000.0
+# The APB bus keeps 40 % of the pclk period on each side of the chip port.
+set apb_in_max   [expr {0.4 * $pclk_period}]
 set apb_in_min   200.0
-set apb_out_max  4000.0
+set apb_out_max  [expr {0.4 * $pclk_period}]
 set apb_out_min  -100.0
 
 # Unit ports are registered at both ends unless listed below. Such a port
@@ -87,7 +96,12 @@ set loop_capture [expr {$clk_period - $loop_launch - $loop_grant}]
 # Ports of the chip, by name
 set chip_pattern  {^(ul_in_|ul_out_|dl_in_|dl_out_|up_tx_|up_rx_|dn0_tx_|dn0_rx_|dn1_tx_|dn1_rx_|irq$)}
 set apb_pattern   {^(psel|penable|pwrite|paddr|pwdata|prdata|pready|pslverr)$}
-set reset_pattern {^(rst_n|presetn)$}
+
+# The chip's reset ports enter reset synchronizers. In a unit, rst_n is the
+# output of the core reset synchronizer of nkr_top and is timed as a
+# registered unit input, for recovery and removal at every reset pin.
+set chip_level    [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "nkr_top"}]
+set reset_pattern [expr {$chip_level ? {^(rst_n|presetn)$} : {^presetn$}}]
 
 # Requests and grants of the weight-store loop. che's estimate write takes
 # the store's port ahead of every request, so it is a request of the loop
@@ -248,12 +262,14 @@ if {$reference_pass} {
   return
 }
 
-# Resets are asserted asynchronously and released through the reset
-# synchronizers, so the port-to-synchronizer paths are not timed. The delays
-# are still given so that every port is constrained.
-set_input_delay -clock clk -max $reg_in_max [get_ports rst_n]
-set_input_delay -clock clk -min $reg_in_min [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+# The chip's resets are asserted asynchronously and released through the
+# reset synchronizers, so the paths from these ports are not timed. The
+# delays are still given so that every port is constrained.
+if {$chip_level} {
+  set_input_delay -clock clk -max $reg_in_max [get_ports rst_n]
+  set_input_delay -clock clk -min $reg_in_min [get_ports rst_n]
+  set_false_path -from [get_ports rst_n]
+}
 if {[llength [get_ports -quiet presetn]] > 0} {
   set_input_delay -clock pclk -max $apb_in_max [get_ports presetn]
   set_input_delay -clock pclk -min $apb_in_min [get_ports presetn]

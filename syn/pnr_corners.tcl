@@ -58,6 +58,27 @@ foreach corner $::env(CORNERS) {
 }
 
 # ----------------------------------------------------------------------------
+# Reset release
+# ----------------------------------------------------------------------------
+# In a unit, rst_n comes from the core reset synchronizer and must meet
+# recovery and removal at every reset pin it reaches. A module without it
+# says so, because the row script needs the line either way.
+if {[llength [get_ports -quiet rst_n]] == 0} {
+  puts $report "reset  none"
+} else {
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {recovery max removal min} {
+      set paths [find_timing_paths -from [get_ports rst_n] -path_delay $delay -corner $corner]
+      if {[llength $paths] == 0} {
+        error "no timed $check path from rst_n at corner $corner"
+      }
+      puts $report [format "reset  %-8s %-3s %10.1f" $check $corner \
+        [get_property [lindex $paths 0] slack]]
+    }
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Routing
 # ----------------------------------------------------------------------------
 # A signal net with two or more pins and no wire was left unrouted.

@@ -12,7 +12,8 @@ Usage:
 The first form prints one Markdown row of a finished layout. It reads the
 flow's metrics (LOG_DIR/6_report.json and 5_2_route.json), the corner report
 of pnr_corners.tcl (REPORT_DIR/6_corners.txt, the worst slack and that of
-each clock, of which the row gives the worst) and the output of
+each clock, of which the row gives the worst, and the recovery and removal
+slack of rst_n, which the row counts with setup and hold) and the output of
 /usr/bin/time -v, in several files joined by commas where a layout was
 resumed. The second prints the cell count after synthesis, and the
 third prints every row kept in PNR_DIR. A missing file, metric or line stops
@@ -71,6 +72,8 @@ def pick(metrics, name, source):
 def corner_slacks(path):
     slacks = {}
     clocks = {}
+    resets = {}
+    no_reset = False
     unrouted = None
     for line in read_text(path).splitlines():
         words = line.split()
@@ -78,6 +81,10 @@ def corner_slacks(path):
             slacks[(words[0], words[1])] = float(words[2])
         elif len(words) == 4 and words[0] in ("setup", "hold"):
             clocks.setdefault(words[3], {})[(words[0], words[1])] = float(words[2])
+        elif words == ["reset", "none"]:
+            no_reset = True
+        elif len(words) == 4 and words[0] == "reset" and words[1] in ("recovery", "removal"):
+            resets[(words[1], words[2])] = float(words[3])
         elif len(words) == 2 and words[0] == "unrouted":
             unrouted = int(words[1])
         elif words:
@@ -93,6 +100,14 @@ def corner_slacks(path):
                     fail("no %s slack of clock %s at %s in %s" % (check, clock, corner, path))
                 if figures[(check, corner)] < slacks[(check, corner)]:
                     fail("%s slack of clock %s at %s in %s is below the worst" % (check, clock, corner, path))
+    # The release of rst_n counts with setup and its assertion with hold
+    if no_reset and resets:
+        fail("reset slack given for a module without rst_n in %s" % path)
+    for check, kind in (("recovery", "setup"), ("removal", "hold")):
+        for corner in CORNERS if not no_reset else ():
+            if (check, corner) not in resets:
+                fail("no %s slack of rst_n at %s in %s" % (check, corner, path))
+            slacks[(kind, corner)] = min(slacks[(kind, corner)], resets[(check, corner)])
     if unrouted is None:
         fail("no unrouted net count in %s" % path)
     return slacks, unrouted
