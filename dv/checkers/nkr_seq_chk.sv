@@ -18,10 +18,21 @@ module nkr_seq_chk (
     input        seq_req_write_p,
     input [15:0] seq_req_addr_p,
     input [31:0] seq_req_wdata_p,
+    input        seq_halt_p,
+    input        seq_live_c,
+    input        seq_up_c,
     input        seq_ack_c,
     input        seq_busy_c,
     input [31:0] seq_resp_rdata_c,
     input        seq_resp_err_c,
+    // Internal handshake state
+    input        seq_core_up_p,
+    input        seq_core_ready,
+    input        seq_apb_retry,
+    input        seq_apb_hit,
+    input        seq_apb_wait_done,
+    input        seq_start,
+    input        seq_halt_c,
     // Table ports
     input        seq_pil_req,
     input        seq_pil_we,
@@ -110,9 +121,42 @@ module nkr_seq_chk (
       seq_req_write_p
   ));
 
+  // The request rises only towards a core seen up for several samples, and
+  // never with the halt flag that tells the core the request is gone
+  a_request_needs_core_up :
+  assert property (@(posedge pclk) disable iff (apb_checks_off)
+      !seq_req_p && !seq_core_ready |=> !seq_req_p);
+
+  a_halt_without_request :
+  assert property (@(posedge pclk) disable iff (apb_checks_off) seq_halt_p |-> !seq_req_p);
+
   // --------------------------------------------------------------------------
   // Core half, clk domain
   // --------------------------------------------------------------------------
+  // A request counts as stale while it is still high from before the last
+  // core reset released. The check spans both domains, so it waits for the
+  // first reset of each.
+  logic stale_request_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stale_request_q <= seq_req_p;
+    end else if (!seq_req_p) begin
+      stale_request_q <= 1'b0;
+    end
+  end
+
+  a_start_needs_up :
+  assert property (@(posedge clk) disable iff (core_checks_off)
+      seq_start |-> seq_up_c && seq_live_c && !seq_halt_c);
+
+  a_start_fresh_request :
+  assert property (@(posedge clk) disable iff (core_checks_off || !apb_reset_seen)
+      seq_start |-> !stale_request_q);
+
+  a_up_until_reset :
+  assert property (@(posedge clk) disable iff (core_checks_off) seq_up_c |=> seq_up_c);
+
   a_ack_is_busy :
   assert property (@(posedge clk) disable iff (core_checks_off) seq_ack_c |-> seq_busy_c);
 
@@ -196,6 +240,12 @@ module nkr_seq_chk (
   // --------------------------------------------------------------------------
   c_error_response :
   cover property (@(posedge pclk) pready && pslverr);
+  c_request_retried :
+  cover property (@(posedge pclk) disable iff (apb_checks_off) seq_apb_retry);
+  c_reset_hit :
+  cover property (@(posedge pclk) disable iff (apb_checks_off) seq_apb_hit);
+  c_wait_served :
+  cover property (@(posedge pclk) disable iff (apb_checks_off) seq_apb_wait_done);
   c_pilot_wait :
   cover property (@(posedge clk) disable iff (core_checks_off) seq_pil_req && !che_pil_ack);
   c_irq :
@@ -217,10 +267,20 @@ bind nkr_seq nkr_seq_chk u_seq_chk (
     .seq_req_write_p   (seq_req_write_p),
     .seq_req_addr_p    (seq_req_addr_p),
     .seq_req_wdata_p   (seq_req_wdata_p),
+    .seq_halt_p        (seq_halt_p),
+    .seq_live_c        (seq_live_c),
+    .seq_up_c          (seq_up_c),
     .seq_ack_c         (seq_ack_c),
     .seq_busy_c        (seq_busy_c),
     .seq_resp_rdata_c  (seq_resp_rdata_c),
     .seq_resp_err_c    (seq_resp_err_c),
+    .seq_core_up_p     (u_apb.seq_core_up_p),
+    .seq_core_ready    (u_apb.seq_core_ready),
+    .seq_apb_retry     (u_apb.seq_state_q == u_apb.ST_REQ && !u_apb.seq_core_up_p && !u_apb.seq_hit),
+    .seq_apb_hit       (u_apb.seq_state_q == u_apb.ST_WAIT_CORE && u_apb.seq_hit),
+    .seq_apb_wait_done (u_apb.seq_state_q == u_apb.ST_WAIT_CORE && u_apb.seq_core_ready && !u_apb.seq_hit),
+    .seq_start         (u_host.seq_start),
+    .seq_halt_c        (u_host.seq_halt_c),
     .seq_pil_req       (seq_pil_req),
     .seq_pil_we        (seq_pil_we),
     .seq_pil_addr      (seq_pil_addr),

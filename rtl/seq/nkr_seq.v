@@ -79,6 +79,9 @@ module nkr_seq #(
   wire        seq_req_write_p;
   wire [15:0] seq_req_addr_p;
   wire [31:0] seq_req_wdata_p;
+  wire        seq_halt_p;
+  wire        seq_live_c;
+  wire        seq_up_c;
   wire        seq_ack_c;
   wire        seq_busy_c;
   wire [31:0] seq_resp_rdata_c;
@@ -91,7 +94,6 @@ module nkr_seq #(
   ) u_apb (
       .pclk            (pclk),
       .presetn         (presetn),
-      .rst_n           (rst_n),
       .psel            (psel),
       .penable         (penable),
       .pwrite          (pwrite),
@@ -104,6 +106,9 @@ module nkr_seq #(
       .seq_req_write_p (seq_req_write_p),
       .seq_req_addr_p  (seq_req_addr_p),
       .seq_req_wdata_p (seq_req_wdata_p),
+      .seq_halt_p      (seq_halt_p),
+      .seq_live_c      (seq_live_c),
+      .seq_up_c        (seq_up_c),
       .seq_ack_c       (seq_ack_c),
       .seq_busy_c      (seq_busy_c),
       .seq_resp_rdata_c(seq_resp_rdata_c),
@@ -130,6 +135,9 @@ module nkr_seq #(
       .seq_req_write_p (seq_req_write_p),
       .seq_req_addr_p  (seq_req_addr_p),
       .seq_req_wdata_p (seq_req_wdata_p),
+      .seq_halt_p      (seq_halt_p),
+      .seq_live_c      (seq_live_c),
+      .seq_up_c        (seq_up_c),
       .seq_ack_c       (seq_ack_c),
       .seq_busy_c      (seq_busy_c),
       .seq_resp_rdata_c(seq_resp_rdata_c),

@@ -9,7 +9,6 @@ module nkr_seq_apb #(
 ) (
     input pclk,
     input presetn,
-    input rst_n,
     input psel,
     input penable,
     input pwrite,
@@ -23,7 +22,10 @@ module nkr_seq_apb #(
     output seq_req_write_p,
     output [15:0] seq_req_addr_p,
     output [31:0] seq_req_wdata_p,
+    output seq_halt_p,
     // Response, stable while seq_ack_c is high
+    input seq_live_c,
+    input seq_up_c,
     input seq_ack_c,
     input seq_busy_c,
     input [31:0] seq_resp_rdata_c,
@@ -44,12 +46,16 @@ module nkr_seq_apb #(
   localparam [STATE_W-1:0] ST_DONE = 3'd4;
   localparam [STATE_W-1:0] ST_DRAIN = 3'd5;
 
-  // pclk cycles a transfer waits for a core that is leaving reset before it
-  // gives up with PSLVERR, covering the lag of the core-up synchronizer
-  localparam WAIT_W = 3;
-  localparam [WAIT_W-1:0] WAIT_CORE_CYCLES = 3'd7;
-
   localparam [1:0] SETTLE_CYCLES = 2'd3;
+
+  // Age of a transfer in pclk cycles from its setup phase, saturating. From
+  // AGE_LATE on, the synchronized core state was sampled after the setup.
+  localparam AGE_W = 2;
+  localparam [AGE_W-1:0] AGE_LATE = 2'd3;
+
+  // Samples of the core up in a row before a request may rise
+  localparam UP_W = 2;
+  localparam [UP_W-1:0] UP_TRUSTED = 2'd3;
 
   // --------------------------------------------------------------------------
   // Resets and synchronizers
@@ -62,45 +68,84 @@ module nkr_seq_apb #(
       .rst_n_out(seq_prst_n)
   );
 
-  // The core reset asserts this at once and releases it through two pclk
-  // flops, so the slave never starts a request into a core in reset.
-  wire seq_core_up_p;
-
-  nkr_reset_sync u_core_up_sync (
-      .clk      (pclk),
-      .rst_n_in (rst_n),
-      .rst_n_out(seq_core_up_p)
-  );
-
-  wire [1:0] seq_hs_p;
+  wire [3:0] seq_hs_p;
 
   nkr_sync #(
-      .WIDTH (2),
+      .WIDTH (4),
       .STAGES(2)
   ) u_hs_sync (
       .clk  (pclk),
       .rst_n(seq_prst_n),
-      .d    ({seq_busy_c, seq_ack_c}),
+      .d    ({seq_live_c, seq_up_c, seq_busy_c, seq_ack_c}),
       .q    (seq_hs_p)
   );
 
-  wire               seq_ack_p = seq_hs_p[0];
-  wire               seq_busy_p = seq_hs_p[1];
+  wire             seq_ack_p = seq_hs_p[0];
+  wire             seq_busy_p = seq_hs_p[1];
+  wire             seq_live_p = seq_hs_p[3];
+  wire             seq_core_up_p = seq_hs_p[2] && seq_live_p;
+
+  // --------------------------------------------------------------------------
+  // Core state seen by the transfer
+  // --------------------------------------------------------------------------
+  // The halt flag is the last core-up sample inverted, and the request drops
+  // in the cycle it rises. The core takes the fall of the halt flag as leave
+  // to serve. A core reset just before that fall can take it from a stale
+  // sample and is back up within two clk cycles of it, so a request rises
+  // only once the samples up to one pclk cycle past the fall have all shown
+  // the core up. Such a reset is then seen before the request, or never.
+  reg              seq_halt_q;
+  reg  [ UP_W-1:0] seq_up_count_q;
+  reg  [AGE_W-1:0] seq_age_q;
+  reg              seq_hit_q;
+  reg              seq_ready_q;
+
+  wire             seq_core_ready = seq_core_up_p && seq_up_count_q == UP_TRUSTED;
+
+  // A core in reset, or one that went down, in a sample taken after the
+  // setup phase marks the transfer as hit by the reset. One that went down
+  // before it leaves the transfer to wait for the core.
+  wire             seq_late = seq_age_q == AGE_LATE;
+  wire             seq_core_fell = !seq_core_up_p && !seq_halt_q;
+  wire             seq_hit = seq_hit_q || (seq_late && (seq_core_fell || !seq_live_p));
+
+  always @(posedge pclk or negedge seq_prst_n) begin
+    if (!seq_prst_n) begin
+      seq_halt_q     <= 1'b1;
+      seq_up_count_q <= {UP_W{1'b0}};
+      seq_age_q      <= {AGE_W{1'b0}};
+      seq_hit_q      <= 1'b0;
+    end else begin
+      seq_halt_q <= !seq_core_up_p;
+      if (!seq_core_up_p) begin
+        seq_up_count_q <= {UP_W{1'b0}};
+      end else if (seq_up_count_q != UP_TRUSTED) begin
+        seq_up_count_q <= seq_up_count_q + {{(UP_W - 1) {1'b0}}, 1'b1};
+      end
+
+      if (!psel || seq_ready_q) begin
+        seq_age_q <= {AGE_W{1'b0}};
+        seq_hit_q <= 1'b0;
+      end else begin
+        if (!seq_late) begin
+          seq_age_q <= seq_age_q + {{(AGE_W - 1) {1'b0}}, 1'b1};
+        end
+        seq_hit_q <= seq_hit;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Transfer control
   // --------------------------------------------------------------------------
-  reg  [STATE_W-1:0] seq_state_q;
-  reg  [ WAIT_W-1:0] seq_wait_q;
-  reg  [        1:0] seq_settle_q;
-  reg                seq_req_q;
-  reg                seq_ready_q;
-  reg                seq_err_q;
+  reg [STATE_W-1:0] seq_state_q;
+  reg [        1:0] seq_settle_q;
+  reg               seq_req_q;
+  reg               seq_err_q;
 
   always @(posedge pclk or negedge seq_prst_n) begin
     if (!seq_prst_n) begin
       seq_state_q  <= ST_SETTLE;
-      seq_wait_q   <= {WAIT_W{1'b0}};
       seq_settle_q <= 2'd0;
       seq_req_q    <= 1'b0;
       seq_ready_q  <= 1'b0;
@@ -122,8 +167,11 @@ module nkr_seq_apb #(
 
         ST_IDLE: begin
           if (psel) begin
-            seq_wait_q <= {WAIT_W{1'b0}};
-            if (seq_core_up_p) begin
+            if (seq_hit) begin
+              seq_ready_q <= 1'b1;
+              seq_err_q   <= 1'b1;
+              seq_state_q <= ST_DONE;
+            end else if (seq_core_ready) begin
               seq_req_q   <= 1'b1;
               seq_state_q <= ST_REQ;
             end else begin
@@ -133,24 +181,29 @@ module nkr_seq_apb #(
         end
 
         ST_WAIT_CORE: begin
-          if (seq_core_up_p) begin
-            seq_req_q   <= 1'b1;
-            seq_state_q <= ST_REQ;
-          end else if (seq_wait_q == WAIT_CORE_CYCLES) begin
+          if (seq_hit) begin
             seq_ready_q <= 1'b1;
             seq_err_q   <= 1'b1;
             seq_state_q <= ST_DONE;
-          end else begin
-            seq_wait_q <= seq_wait_q + {{(WAIT_W - 1) {1'b0}}, 1'b1};
+          end else if (seq_core_ready) begin
+            seq_req_q   <= 1'b1;
+            seq_state_q <= ST_REQ;
           end
         end
 
+        // A core seen down in a sample from before the setup phase can only
+        // have dropped the request unserved, so the transfer waits for the
+        // core again.
         ST_REQ: begin
           if (!seq_core_up_p) begin
-            seq_req_q   <= 1'b0;
-            seq_ready_q <= 1'b1;
-            seq_err_q   <= 1'b1;
-            seq_state_q <= ST_DONE;
+            seq_req_q <= 1'b0;
+            if (seq_hit) begin
+              seq_ready_q <= 1'b1;
+              seq_err_q   <= 1'b1;
+              seq_state_q <= ST_DONE;
+            end else begin
+              seq_state_q <= ST_WAIT_CORE;
+            end
           end else if (seq_ack_p) begin
             seq_req_q   <= 1'b0;
             seq_ready_q <= 1'b1;
@@ -216,6 +269,7 @@ module nkr_seq_apb #(
   wire unused_penable = penable;
 
   assign seq_req_p       = seq_req_q;
+  assign seq_halt_p      = seq_halt_q;
   assign seq_req_write_p = seq_write_q;
   assign seq_req_addr_p  = seq_addr_q;
   assign seq_req_wdata_p = seq_wdata_q;

@@ -14,7 +14,10 @@ module nkr_seq_host #(
     input seq_req_write_p,
     input [15:0] seq_req_addr_p,
     input [31:0] seq_req_wdata_p,
+    input seq_halt_p,
     // Response to the pclk half
+    output seq_live_c,
+    output seq_up_c,
     output seq_ack_c,
     output seq_busy_c,
     output [31:0] seq_resp_rdata_c,
@@ -60,17 +63,46 @@ module nkr_seq_host #(
   // --------------------------------------------------------------------------
   // Request synchronizer
   // --------------------------------------------------------------------------
-  wire seq_req_c;
+  wire [1:0] seq_hs_c;
 
   nkr_sync #(
-      .WIDTH (1),
+      .WIDTH (2),
       .STAGES(2)
   ) u_req_sync (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (seq_req_p),
-      .q    (seq_req_c)
+      .d    ({seq_halt_p, seq_req_p}),
+      .q    (seq_hs_c)
   );
+
+  wire seq_req_c = seq_hs_c[0];
+  wire seq_halt_c = seq_hs_c[1];
+
+  // --------------------------------------------------------------------------
+  // Core up handshake
+  // --------------------------------------------------------------------------
+  // After a reset the core stays down until it has seen the pclk half halted,
+  // which it is only after seeing the core down with its request dropped. A
+  // reset shorter than a pclk cycle is therefore still seen there, and a
+  // request raised before the reset is gone before the core serves again.
+  // The synchronizer resets to not halted, so its first samples prove
+  // nothing. The live flag tells the pclk half that the core is out of reset.
+  reg  seq_live_q;
+  reg  seq_up_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_live_q <= 1'b0;
+      seq_up_q   <= 1'b0;
+    end else begin
+      seq_live_q <= 1'b1;
+      if (seq_halt_c) begin
+        seq_up_q <= 1'b1;
+      end
+    end
+  end
+
+  wire               seq_open = seq_up_q && !seq_halt_c;
 
   // --------------------------------------------------------------------------
   // Request capture
@@ -82,7 +114,7 @@ module nkr_seq_host #(
   reg  [       15:0] seq_addr_q;
   reg  [       31:0] seq_wdata_q;
 
-  wire               seq_start = seq_state_q == ST_IDLE && seq_req_c;
+  wire               seq_start = seq_state_q == ST_IDLE && seq_req_c && seq_open;
 
   always @(posedge clk) begin
     if (seq_start) begin
@@ -121,7 +153,7 @@ module nkr_seq_host #(
   always @(*) begin
     seq_state_d = seq_state_q;
     case (seq_state_q)
-      ST_IDLE:  if (seq_req_c) seq_state_d = ST_EXEC;
+      ST_IDLE:  if (seq_req_c && seq_open) seq_state_d = ST_EXEC;
       ST_EXEC:  seq_state_d = seq_is_table ? ST_TABLE : ST_ACK;
       ST_TABLE: if (seq_table_done) seq_state_d = ST_ACK;
       ST_ACK:   if (!seq_req_c) seq_state_d = ST_IDLE;
@@ -131,13 +163,11 @@ module nkr_seq_host #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_state_q      <= ST_IDLE;
-      seq_ack_q        <= 1'b0;
-      seq_busy_q       <= 1'b0;
-      seq_pil_req_q    <= 1'b0;
-      seq_cal_req_q    <= 1'b0;
-      seq_resp_err_q   <= 1'b0;
-      seq_resp_rdata_q <= 32'd0;
+      seq_state_q   <= ST_IDLE;
+      seq_ack_q     <= 1'b0;
+      seq_busy_q    <= 1'b0;
+      seq_pil_req_q <= 1'b0;
+      seq_cal_req_q <= 1'b0;
     end else begin
       seq_state_q <= seq_state_d;
       seq_ack_q   <= seq_state_d == ST_ACK;
@@ -154,18 +184,22 @@ module nkr_seq_host #(
       end else if (dl_cal_ack) begin
         seq_cal_req_q <= 1'b0;
       end
+    end
+  end
 
-      // Response
-      if (seq_state_q == ST_EXEC && !seq_is_table) begin
-        seq_resp_err_q   <= !seq_bus_hit;
-        seq_resp_rdata_q <= (seq_bus_hit && !seq_write_q) ? seq_bus_rdata : 32'd0;
-      end else if (seq_pil_req_q && che_pil_ack) begin
-        seq_resp_err_q   <= 1'b0;
-        seq_resp_rdata_q <= seq_write_q ? 32'd0 : che_pil_rdata;
-      end else if (seq_cal_req_q && dl_cal_ack) begin
-        seq_resp_err_q   <= dl_cal_err;
-        seq_resp_rdata_q <= (seq_write_q || dl_cal_err) ? 32'd0 : dl_cal_rdata;
-      end
+  // Response
+  // The response crosses as data under the acknowledge, so a core reset must
+  // not change it while the pclk half may still be sampling it.
+  always @(posedge clk) begin
+    if (seq_state_q == ST_EXEC && !seq_is_table) begin
+      seq_resp_err_q   <= !seq_bus_hit;
+      seq_resp_rdata_q <= (seq_bus_hit && !seq_write_q) ? seq_bus_rdata : 32'd0;
+    end else if (seq_pil_req_q && che_pil_ack) begin
+      seq_resp_err_q   <= 1'b0;
+      seq_resp_rdata_q <= seq_write_q ? 32'd0 : che_pil_rdata;
+    end else if (seq_cal_req_q && dl_cal_ack) begin
+      seq_resp_err_q   <= dl_cal_err;
+      seq_resp_rdata_q <= (seq_write_q || dl_cal_err) ? 32'd0 : dl_cal_rdata;
     end
   end
 
@@ -174,6 +208,8 @@ module nkr_seq_host #(
   // --------------------------------------------------------------------------
   wire seq_exec_bus = seq_state_q == ST_EXEC && !seq_is_table;
 
+  assign seq_live_c       = seq_live_q;
+  assign seq_up_c         = seq_up_q;
   assign seq_ack_c        = seq_ack_q;
   assign seq_busy_c       = seq_busy_q;
   assign seq_resp_rdata_c = seq_resp_rdata_q;

@@ -299,6 +299,21 @@ package nkr_tb_pkg;
     int slow = 0;
     realtime longest = 0;
 
+    // Bus times of the last transfer: its setup edge and its PREADY edge
+    realtime last_setup = 0;
+    realtime last_end = 0;
+
+    // Core resets placed off the clock edges. The reset task counts the
+    // falls and sets core_settling, which the caller clears once the core
+    // has left reset, so that a transfer that meets such a reset between two
+    // pclk edges, or its release, is not held to the transfer time bound.
+    int core_resets = 0;
+    bit core_settling = 0;
+
+    // The next transfer drives its setup phase at once, not at the next
+    // falling pclk edge
+    bit drive_now = 0;
+
     function new(virtual nkr_chip_if chip, int model_handle);
       vif   = chip;
       model = model_handle;
@@ -322,7 +337,9 @@ package nkr_tb_pkg;
       realtime edge_time;
       realtime pclk_period = 0;
       bit core_in_reset = 0;
-      @(negedge vif.pclk);
+      int resets_at_start = core_resets;
+      if (drive_now) drive_now = 1'b0;
+      else @(negedge vif.pclk);
       vif.psel    = 1'b1;
       vif.penable = 1'b0;
       vif.pwrite  = write;
@@ -331,7 +348,8 @@ package nkr_tb_pkg;
       @(posedge vif.pclk);
       setup_time = $realtime;
       edge_time = setup_time;
-      if (vif.rst_n !== 1'b1) core_in_reset = 1'b1;
+      last_setup = setup_time;
+      if (vif.rst_n !== 1'b1 || core_settling) core_in_reset = 1'b1;
       @(negedge vif.pclk);
       vif.penable = 1'b1;
       ok = 1'b1;
@@ -339,7 +357,7 @@ package nkr_tb_pkg;
         @(posedge vif.pclk);
         pclk_period = $realtime - edge_time;
         edge_time = $realtime;
-        if (vif.rst_n !== 1'b1) core_in_reset = 1'b1;
+        if (vif.rst_n !== 1'b1 || core_settling) core_in_reset = 1'b1;
         if (vif.pready === 1'b1) break;
         waited++;
         if (waited > timeout_cycles) begin
@@ -349,6 +367,8 @@ package nkr_tb_pkg;
       end
       rdata  = vif.prdata;
       slverr = vif.pslverr;
+      last_end = edge_time;
+      if (core_resets != resets_at_start) core_in_reset = 1'b1;
       transfers++;
       if (ok && !core_in_reset) begin
         realtime took = $realtime - setup_time;
@@ -957,6 +977,23 @@ package nkr_tb_pkg;
       drv.reset_window = 1'b1;
       vif.rst_n = 1'b1;
     endtask
+
+    // Core reset whose edges are placed at any time, off the clock edges:
+    // rst_n falls after delay and rises length later
+    /* verilator lint_off ZERODLY */
+    task core_reset_at(realtime delay, realtime length);
+      #(delay);
+      vif.rst_n = 1'b0;
+      apb.core_resets++;
+      apb.core_settling = 1'b1;
+      nkr_dpi_model_reset(model);
+      sb.flush();
+      for (int s = 0; s < 20; s++) sched_copy[s] = 0;
+      #(length);
+      drv.reset_window = 1'b1;
+      vif.rst_n = 1'b1;
+    endtask
+    /* verilator lint_on ZERODLY */
 
     task apb_reset(int cycles);
       @(negedge vif.pclk);

@@ -375,6 +375,11 @@ module tb_seq;
   real apb_bound_use_max = 0.0;
   longint apb_timed = 0;
 
+  // Edges of the last transfer: the one that samples its setup phase and the
+  // one that samples PREADY
+  realtime apb_setup_time;
+  realtime apb_done_time;
+
   task automatic apb_xfer(input bit write, input bit [15:0] address, input bit [31:0] wdata,
                           output bit [31:0] rdata, output bit slverr, output bit aborted);
     int waited = 0;
@@ -392,6 +397,7 @@ module tb_seq;
     paddr   <= address;
     pwdata  <= wdata;
     @(posedge pclk);
+    apb_setup_time = $realtime;
     penable <= 1'b1;
     forever begin
       @(posedge pclk);
@@ -404,7 +410,8 @@ module tb_seq;
       if (pready) begin
         realtime elapsed = $realtime - start_time;
         realtime bound = APB_BOUND_PCLK * pclk_period + APB_BOUND_CLK * 2.035ns;
-        rdata  = prdata;
+        apb_done_time = $realtime;
+        rdata = prdata;
         slverr = pslverr;
         if (core_up_throughout && !che_stall) begin
           apb_timed++;
@@ -1624,6 +1631,277 @@ module tb_seq;
     check_all_registers("after racing core resets");
   endtask
 
+  // ==========================================================================
+  // Core reset at each phase of a transfer
+  // ==========================================================================
+  // The expected answers follow the interface datasheet, section 7. A
+  // transfer that rst_n meets after its setup phase ends with PSLVERR when
+  // rst_n fell RESET_SEEN_PCLK pclk cycles or more before PREADY. One whose
+  // setup phase falls in a core reset ends with PSLVERR unless the reset ends
+  // within one pclk cycle, the core counting as in reset up to one clk cycle
+  // past the release. A transfer set up after the release is served normally
+  // within the bound. A reset that starts before the bridge has seen the core
+  // up again after the previous one, and that spans no pclk edge, may go
+  // unseen, so a transfer waiting for the core is then served after it.
+  localparam int RESET_STEPS = 10;
+  localparam int RESET_SEEN_PCLK = 3;
+  localparam int RESET_LONG_CLK = 30;
+  localparam realtime CLK_PERIOD = 2.035ns;
+
+  localparam int PH_IDLE = 0;
+  localparam int PH_SETUP = 1;
+  localparam int PH_WAIT = 2;
+  localparam int PH_REQUEST = 3;
+  localparam int PH_HELD = 4;
+  localparam int PH_ACK = 5;
+  localparam int PH_DONE = 6;
+  localparam int PH_DRAIN = 7;
+  localparam int PHASES = 8;
+
+  localparam int OUT_NORMAL = 0;
+  localparam int OUT_ERROR = 1;
+  localparam int OUT_EITHER = 2;
+
+  // Edges of the core reset, and the last pclk edge that found the core in
+  // reset
+  realtime rst_fall_time;
+  realtime rst_rise_time;
+  realtime rst_prev_fall_time;
+  realtime rst_prev_rise_time;
+  realtime rst_pclk_edge_time;
+  logic    rst_late_q;
+
+  initial begin
+    rst_fall_time = 0;
+    rst_prev_fall_time = 0;
+    forever begin
+      @(negedge rst_n);
+      rst_prev_fall_time = rst_fall_time;
+      rst_prev_rise_time = rst_rise_time;
+      rst_fall_time      = $realtime;
+    end
+  end
+
+  initial begin
+    rst_rise_time = 0;
+    rst_prev_rise_time = 0;
+    forever begin
+      @(posedge rst_n);
+      rst_rise_time = $realtime;
+    end
+  end
+
+  always @(posedge clk) rst_late_q <= rst_n;
+
+  initial begin
+    rst_pclk_edge_time = 0;
+    forever begin
+      @(posedge pclk);
+      if (!rst_n || !rst_late_q) rst_pclk_edge_time = $realtime;
+    end
+  end
+
+  function automatic int reset_outcome(realtime setup, realtime done, realtime fall, realtime rise,
+                                       bit merge);
+    realtime tol = 0.01ns;
+    if (fall > done + tol) return OUT_NORMAL;
+    if (fall > setup + tol) begin
+      if (fall > done - RESET_SEEN_PCLK * pclk_period - tol || merge) return OUT_EITHER;
+      return OUT_ERROR;
+    end
+    if (fall > setup - tol) return OUT_EITHER;
+    if (rise < setup - tol) return OUT_NORMAL;
+    if (rise + CLK_PERIOD > setup + pclk_period + tol) return OUT_ERROR;
+    return OUT_EITHER;
+  endfunction
+
+  // The bridge has seen the core up again at most 3 pclk plus 3 clk cycles
+  // after a release, and 6 pclk plus 4 clk cycles after the fall of a reset
+  // that it saw only after the release.
+  function automatic realtime core_up_seen_by(realtime fall, realtime rise);
+    realtime after_release = rise + 3 * pclk_period + 3 * CLK_PERIOD;
+    realtime after_fall = fall + 6 * pclk_period + 4 * CLK_PERIOD;
+    return ((after_release > after_fall) ? after_release : after_fall) + 0.01ns;
+  endfunction
+
+  task automatic core_reset_pulse(bit short_reset);
+    core_rst_raw_n = 1'b0;
+    if (short_reset) #(0.1ns);
+    else repeat (RESET_LONG_CLK) @(posedge clk);
+    core_rst_raw_n = 1'b1;
+  endtask
+
+  int      reset_outcomes       [3];
+  realtime reset_short_max = 0;
+  realtime reset_short_min = 1s;
+  realtime reset_first_max = 0;
+
+  // A sweep offset of zero is a delay of zero
+  /* verilator lint_off ZERODLY */
+  task automatic reset_case(int phase, bit write, int step, bit short_reset, string name);
+    realtime        offset = step * pclk_period / RESET_STEPS;
+    bit      [15:0] address = (phase == PH_HELD) ? 16'h4000 + 16'(4 * (40 + step)) : 16'h0048;
+    bit      [31:0] old_value = 32'd0;
+    bit      [31:0] wdata;
+    bit      [31:0] value;
+    bit      [31:0] rdata = 32'd0;
+    bit             slverr = 1'b0;
+    bit             aborted;
+    bit             merge = 1'b0;
+    bit             write_after_release;
+    int             allowed = OUT_NORMAL;
+    realtime        setup;
+    realtime        done;
+
+    // Known contents before the reset
+    if (phase == PH_HELD) begin
+      old_value = che_mem[address[13:2]];
+      wdata     = ~old_value;
+      che_stall = 1;
+    end else begin
+      if (phase != PH_WAIT) begin
+        old_value = (next_random() & ERR_ALL & ~32'd2) | 32'd1;
+        apb_write(address, old_value);
+      end
+      wdata = ~old_value & ERR_ALL;
+    end
+
+    // The transfer and the reset
+    if (phase == PH_IDLE) begin
+      repeat (2) @(posedge pclk);
+      #(offset);
+      core_reset_pulse(short_reset);
+    end else begin
+      if (phase == PH_WAIT) begin
+        core_reset_pulse(0);
+        @(posedge rst_n);
+        model_reset();
+      end
+      fork
+        apb_xfer(write, address, wdata, rdata, slverr, aborted);
+        begin
+          case (phase)
+            PH_SETUP: begin
+              @(posedge psel);
+              #(pclk_period / 2);
+            end
+            PH_WAIT: begin
+              @(posedge psel);
+              @(posedge pclk);
+            end
+            PH_REQUEST: @(posedge u_dut.seq_req_p);
+            PH_HELD: @(posedge seq_pil_req);
+            PH_ACK: @(posedge u_dut.seq_ack_c);
+            PH_DONE: @(posedge pready);
+            default: begin
+              @(posedge pready);
+              @(posedge pclk);
+            end
+          endcase
+          #(offset);
+          core_reset_pulse(short_reset);
+        end
+      join
+      setup = apb_setup_time;
+      done  = apb_done_time;
+    end
+    if (rst_n !== 1'b1) @(posedge rst_n);
+    if (short_reset) begin
+      if (rst_rise_time - rst_fall_time > reset_short_max)
+        reset_short_max = rst_rise_time - rst_fall_time;
+      if (rst_rise_time - rst_fall_time < reset_short_min)
+        reset_short_min = rst_rise_time - rst_fall_time;
+    end
+    che_stall = 0;
+    model_reset();
+    lnk_link_up = 4'b0101;
+
+    // Answer of the transfer met by the reset
+    if (phase != PH_IDLE) begin
+      if (phase == PH_WAIT) begin
+        merge = rst_fall_time < core_up_seen_by(rst_prev_fall_time, rst_prev_rise_time) &&
+            !(rst_pclk_edge_time > setup + 0.01ns && rst_pclk_edge_time > rst_fall_time - 0.01ns);
+      end
+      allowed = reset_outcome(setup, done, rst_fall_time, rst_rise_time, merge);
+      reset_outcomes[allowed]++;
+      check_value({name, ": transfer ended"}, aborted, 0);
+      if (slverr) begin
+        check_value({name, ": read data with PSLVERR"}, rdata, 0);
+        if (allowed == OUT_NORMAL) error({name, ": PSLVERR for a transfer the reset did not meet"});
+      end else begin
+        if (allowed == OUT_ERROR) error({name, ": no PSLVERR for a transfer met by the reset"});
+        if (!write) begin
+          value = (rst_fall_time > setup) ? old_value : 32'd0;
+          if (phase == PH_HELD) value = che_mem[address[13:2]];
+          check_value({name, ": read data"}, rdata, value);
+        end
+      end
+    end
+
+    // First transfers after the release, and the target of the transfer
+    // met by the reset
+    write_after_release = write && !slverr && phase != PH_IDLE && rst_fall_time <= setup;
+    if (write) begin
+      apb_xfer(0, 16'h0000, 0, rdata, slverr, aborted);
+      if (apb_done_time - apb_setup_time + pclk_period > reset_first_max)
+        reset_first_max = apb_done_time - apb_setup_time + pclk_period;
+      check_value({name, ": first read after the release, PSLVERR"}, slverr, 0);
+      check_value({name, ": first read after the release, ID"}, rdata, 32'h4E4B_5231);
+      if (phase == PH_HELD) begin
+        check_value({name, ": pilot entry after the release"}, che_mem[address[13:2]],
+                    write_after_release ? wdata : old_value);
+      end else begin
+        apb_read(16'h0048, value);
+        if (!(value == (write_after_release ? wdata : 32'd0) || (merge && value == wdata))) begin
+          error($sformatf("%s: IRQ_EN 0x%0h after the release, 0x%0h written", name, value, wdata));
+        end
+      end
+    end
+    value = (next_random() & ERR_ALL) | 32'd1;
+    apb_write(16'h0048, value);
+    if (!write && apb_done_time - apb_setup_time + pclk_period > reset_first_max)
+      reset_first_max = apb_done_time - apb_setup_time + pclk_period;
+    exp_irq_en = value;
+    apb_check(16'h0048, value, {name, ": write after the release"});
+    if (!write) apb_check(16'h0000, 32'h4E4B_5231, {name, ": ID after the release"});
+  endtask
+  /* verilator lint_on ZERODLY */
+
+  task automatic test_reset_phases();
+    string phase_names[PHASES] = '{
+        "idle",
+        "setup",
+        "waiting for the core",
+        "request in flight",
+        "access held in the core",
+        "acknowledge",
+        "done",
+        "drain"
+    };
+    for (int phase = 0; phase < PHASES; phase++) begin
+      for (int short_reset = 1; short_reset >= 0; short_reset--) begin
+        for (int write = 0; write < 2; write++) begin
+          for (int step = 0; step < RESET_STEPS; step++) begin
+            reset_case(phase, write, step, short_reset, $sformatf(
+                       "core reset at %s, %s, step %0d, %s",
+                       phase_names[phase],
+                       write ? "write" : "read",
+                       step,
+                       short_reset ? "short" : "long"
+                       ));
+          end
+        end
+      end
+    end
+    $display("tb_seq: resets at every phase: %0d answers normal, %0d PSLVERR, %0d either",
+             reset_outcomes[OUT_NORMAL], reset_outcomes[OUT_ERROR], reset_outcomes[OUT_EITHER]);
+    $display("tb_seq: short core resets %0.2f to %0.2f ns", reset_short_min / 1ns,
+             reset_short_max / 1ns);
+    $display("tb_seq: first transfer after the release %0.1f ns at most, bound %0.1f ns",
+             reset_first_max / 1ns, APB_BOUND_PCLK * pclk_period / 1ns + APB_BOUND_CLK * 2.035);
+    check_all_registers("after core resets at every phase");
+  endtask
+
   task automatic test_apb_reset();
     bit [31:0] rdata;
     bit slverr;
@@ -1740,6 +2018,7 @@ module tb_seq;
     test_tables();
     test_status();
     test_core_reset();
+    test_reset_phases();
     test_apb_reset();
 
     $display("tb_seq: %0d APB transfers, %0.1f pclk cycles each on average, %0d table accesses",
