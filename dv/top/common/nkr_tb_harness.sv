@@ -7,8 +7,13 @@ module nkr_tb_harness #(
     parameter int NKR_LAYERS   = 16,
     parameter int NKR_PRBS     = 273,
     parameter int CHIPS        = 1,
-    parameter int HOP_CYCLES   = 49
+    parameter int HOP_CYCLES   = 50
 );
+
+  // A half period of clk is 1.01725 ns, which needs a finer precision than
+  // the 1 ps of the other files.
+  timeunit 1ns;
+  timeprecision 10fs;
 
   // ==========================================================================
   // Clocks
@@ -22,8 +27,8 @@ module nkr_tb_harness #(
 
   initial begin
     forever begin
-      #1.017 clk = 1'b1;
-      #1.018 clk = 1'b0;
+      #(nkr_tb_pkg::CLK_PERIOD / 2) clk = 1'b1;
+      #(nkr_tb_pkg::CLK_PERIOD / 2) clk = 1'b0;
     end
   end
 

@@ -3,7 +3,7 @@
 // ============================================================================
 
 module nkr_tb_serdes #(
-    parameter int HOP_CYCLES = 49
+    parameter int HOP_CYCLES = 50  // 101.7 ns, the 100 ns link hop rounded up
 ) (
     input  logic         clk,
     input  logic         tx_valid,

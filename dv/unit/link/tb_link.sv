@@ -18,7 +18,7 @@ module tb_link;
   `include "nkr_defs.vh"
   `include "nkr_link_defs.vh"
 
-  localparam int HOP = 49;
+  localparam int HOP = 50;
   localparam int CHIPS = 3;
   localparam int LINES = 4;
   localparam int DRIVERS = 6;
@@ -336,7 +336,7 @@ module tb_link;
   // ==========================================================================
   // SerDes model
   // ==========================================================================
-  // Each line is a 49-cycle delay. Faults are applied as a beat leaves the
+  // Each line is a 50-cycle delay. Faults are applied as a beat leaves the
   // line, where the next beat is known, so a control beat can be told from
   // a frame header.
   typedef enum int {
