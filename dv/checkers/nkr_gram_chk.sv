@@ -36,10 +36,31 @@ module nkr_gram_chk #(
     input logic [255:0] gram_up_data,
     input logic         gram_up_last,
     input logic         lnk_up_gram_ready,
+    input logic [  1:0] cfg_child_en,
+    input logic [ 15:0] cfg_child_timeout,
+    input logic         queue_push,
+    input logic         queue_pop,
+    input logic         queue_valid,
+    input logic         local_gnt,
+    input logic [  1:0] local_entry,
     input logic [  3:0] merge_open,
-    input logic         merge_held,
+    input logic [ 15:0] merge_timer0,
+    input logic [ 15:0] merge_timer1,
+    input logic [ 15:0] merge_timer2,
+    input logic [ 15:0] merge_timer3,
+    input logic         merge_first,
+    input logic         l_tick,
+    input logic         l_idle,
+    input logic         c0_wait,
+    input logic         c1_wait,
+    input logic         c0_tag_valid,
+    input logic         c1_tag_valid,
     input logic         c0_tag_accept,
     input logic         c1_tag_accept,
+    input logic         c0_tag_drop,
+    input logic         c1_tag_drop,
+    input logic [  1:0] c0_tag_entry,
+    input logic [  1:0] c1_tag_entry,
     input logic         c0_before_drop,
     input logic         c1_before_drop,
     input logic [ 31:0] gram_err,
@@ -193,10 +214,13 @@ module nkr_gram_chk #(
       lnk_c1_gram_last
   ));
 
-  // After a reset no child tag joins the merge before the first local bundle
-  a_child_after_local :
+  // Until che has finished a bundle since the reset, every child tag is
+  // dropped as it arrives
+  a_child_dropped_first :
   assert property (@(posedge clk) disable iff (checks_off)
-      !merge_held |-> !c0_tag_accept && !c1_tag_accept && !c0_before_drop && !c1_before_drop);
+      !merge_first |-> !c0_tag_accept && !c1_tag_accept &&
+      (!c0_tag_valid || !cfg_child_en[0] || c0_tag_drop) &&
+      (!c1_tag_valid || !cfg_child_en[1] || c1_tag_drop));
 
   a_err_bits :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -205,6 +229,129 @@ module nkr_gram_chk #(
   a_reset_quiet :
   assert property (@(posedge clk) reset_seen && in_reset_q |-> !gram_rd_req && !gram_c0_ready &&
       !gram_c1_ready && !gram_inv_valid && !gram_up_valid && !gram_taken_valid);
+
+  // --------------------------------------------------------------------------
+  // Child timeout
+  // --------------------------------------------------------------------------
+  // A source's budget is what is left of CFG_CTO since its time started. A
+  // child's time runs while its tag waits for an entry held for another
+  // source. A local bundle's time starts at its arrival or when the reader
+  // would have been free had no entry been held, whichever is later, and
+  // runs on the queue clock, which stops while the head waits for entries
+  // held for the output. No open entry's timer may exceed the least budget
+  // of its sources, so none waits for a child longer than CFG_CTO after a
+  // source's time started. The counts here are unbounded, so a wrap or a
+  // lost cycle in the design shows as a longer timer. A head just out of
+  // the queue RAM counts as new, and the local sum lowers a joined entry's
+  // timer a cycle after the join.
+  longint        clock;
+  int            floor_left;
+  bit            head_seen;
+  longint        stamp_q      [$];
+  int            stamp_cto_q  [$];
+  int            child_charged[2];
+  int            child_cto    [2];
+  int            budget       [4];
+  bit            lj_valid;
+  int            lj_entry;
+  int            lj_budget;
+  logic   [15:0] timer        [4];
+  logic   [ 3:0] over_budget;
+  logic          opened_short;
+
+  assign timer = '{merge_timer0, merge_timer1, merge_timer2, merge_timer3};
+
+  for (genvar n = 0; n < 4; n++) begin : g_timer
+    assign over_budget[n] = merge_open[n] && int'(timer[n]) > budget[n];
+  end
+
+  // The model keeps its own state with blocking assignments, read only by
+  // itself. The budgets that the assertion reads are registered.
+  /* verilator lint_off BLKSEQ */
+  function automatic int left(int cto, longint spent);
+    return spent >= longint'(cto) ? 0 : cto - int'(spent);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clock = 0;
+      floor_left = 0;
+      head_seen = 1'b0;
+      stamp_q.delete();
+      stamp_cto_q.delete();
+      child_charged = '{0, 0};
+      child_cto     = '{0, 0};
+      budget <= '{0, 0, 0, 0};
+      lj_valid = 1'b0;
+      opened_short <= 1'b0;
+    end else begin
+      automatic int   next_budget      [4];
+      automatic int   local_budget = 0;
+      automatic int   c_budget         [2];
+      automatic logic c_take           [2] = '{c0_tag_accept, c1_tag_accept};
+      automatic logic c_valid          [2] = '{c0_tag_valid, c1_tag_valid};
+      automatic logic c_drop           [2] = '{c0_tag_drop, c1_tag_drop};
+      automatic logic c_wait           [2] = '{c0_wait, c1_wait};
+      automatic int   c_entry          [2] = '{int'(c0_tag_entry), int'(c1_tag_entry)};
+      automatic logic short = 1'b0;
+      if (!head_seen) local_budget = int'(cfg_child_timeout);
+      else if (stamp_q.size() != 0) local_budget = left(stamp_cto_q[0], clock - stamp_q[0]);
+      if (floor_left > local_budget) local_budget = floor_left;
+      for (int c = 0; c < 2; c++) c_budget[c] = left(child_cto[c], longint'(child_charged[c]));
+
+      // Timers run down, a join lowers, an opening loads
+      for (int n = 0; n < 4; n++) next_budget[n] = budget[n] > 0 ? budget[n] - 1 : 0;
+      if (lj_valid && lj_budget < next_budget[lj_entry]) next_budget[lj_entry] = lj_budget;
+      lj_valid = 1'b0;
+      if (local_gnt) begin
+        if (merge_open[local_entry]) begin
+          lj_valid  = 1'b1;
+          lj_entry  = int'(local_entry);
+          lj_budget = local_budget;
+        end else begin
+          next_budget[local_entry] = local_budget;
+          short = local_budget < int'(cfg_child_timeout);
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (c_take[c] && !merge_open[c_entry[c]]) begin
+          next_budget[c_entry[c]] = c_budget[c];
+          short = c_budget[c] < int'(cfg_child_timeout);
+        end else if (c_take[c] && c_budget[c] < next_budget[c_entry[c]]) begin
+          next_budget[c_entry[c]] = c_budget[c];
+        end
+      end
+      budget       <= next_budget;
+      opened_short <= short;
+
+      // Clocks
+      if (local_gnt) floor_left = local_budget;
+      else if (l_idle && floor_left > 0) floor_left--;
+      head_seen = queue_valid && !queue_pop;
+      clock += longint'(l_tick);
+      if (queue_push) begin
+        stamp_q.push_back(clock - longint'(l_tick));
+        stamp_cto_q.push_back(int'(cfg_child_timeout));
+      end
+      if (queue_pop && stamp_q.size() != 0) begin
+        void'(stamp_q.pop_front());
+        void'(stamp_cto_q.pop_front());
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (!c_valid[c] || c_take[c] || c_drop[c]) begin
+          child_charged[c] = 0;
+          child_cto[c]     = int'(cfg_child_timeout);
+        end else begin
+          child_charged[c] += int'(c_wait[c]);
+        end
+      end
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  a_child_wait_bound :
+  assert property (@(posedge clk) disable iff (checks_off) over_budget == '0);
 
   // --------------------------------------------------------------------------
   // Cover points
@@ -217,6 +364,9 @@ module nkr_gram_chk #(
 
   c_stale :
   cover property (@(posedge clk) disable iff (checks_off) gram_cnt[7]);
+
+  c_open_short :
+  cover property (@(posedge clk) disable iff (checks_off) opened_short);
 
   c_stale_before_first :
   cover property (@(posedge clk) disable iff (checks_off) c0_before_drop || c1_before_drop);
@@ -257,10 +407,31 @@ bind nkr_gram nkr_gram_chk #(
     .gram_up_data     (gram_up_data),
     .gram_up_last     (gram_up_last),
     .lnk_up_gram_ready(lnk_up_gram_ready),
+    .cfg_child_en     (cfg_child_en),
+    .cfg_child_timeout(cfg_child_timeout),
+    .queue_push       (gram_q_push),
+    .queue_pop        (gram_q_pop),
+    .queue_valid      (gram_q_valid),
+    .local_gnt        (gram_local_gnt),
+    .local_entry      (gram_local_entry),
     .merge_open       (u_merge.gram_open_q),
-    .merge_held       (u_merge.gram_held_q),
+    .merge_timer0     (u_merge.gram_timer_q[0]),
+    .merge_timer1     (u_merge.gram_timer_q[1]),
+    .merge_timer2     (u_merge.gram_timer_q[2]),
+    .merge_timer3     (u_merge.gram_timer_q[3]),
+    .merge_first      (u_merge.gram_first_valid_q),
+    .l_tick           (u_merge.gram_tick_q),
+    .l_idle           (u_merge.gram_idle_q),
+    .c0_wait          (u_merge.gram_c0_wait_q),
+    .c1_wait          (u_merge.gram_c1_wait_q),
+    .c0_tag_valid     (gram_c0_tag_valid),
+    .c1_tag_valid     (gram_c1_tag_valid),
     .c0_tag_accept    (gram_c0_tag_accept),
     .c1_tag_accept    (gram_c1_tag_accept),
+    .c0_tag_drop      (gram_c0_tag_drop),
+    .c1_tag_drop      (gram_c1_tag_drop),
+    .c0_tag_entry     (gram_c0_tag_entry),
+    .c1_tag_entry     (gram_c1_tag_entry),
     .c0_before_drop   (u_merge.gram_c0_late && u_merge.gram_c0_before),
     .c1_before_drop   (u_merge.gram_c1_late && u_merge.gram_c1_before),
     .gram_err         (gram_err),

@@ -68,11 +68,13 @@ module nkr_gram #(
   localparam GRAM_BEAT_W = (NKR_GB_BEATS > 1) ? $clog2(NKR_GB_BEATS) : 1;
   localparam GRAM_LEFT_W = GRAM_BEAT_W + 1;
 
-  // Queue of estimated bundles {slot, gen, bundle, snap, resid, dof, flags}.
+  // Queue of estimated bundles {slot, gen, bundle, snap, resid, dof, flags,
+  // child timeout deadline}.
   // Every queued bundle holds a store slot or is invalid, so NKR_WST_SLOTS
   // rounded up to a power of two covers the backlog.
+  localparam GRAM_AGE_W = NKR_WST_SLOT_W + 17;
   localparam GRAM_Q_W = NKR_WST_SLOT_W + NKR_GEN_W + NKR_BUNDLE_W + NKR_SNAP_W + NKR_RESID_W +
-      NKR_DOF_W + NKR_BF_W;
+      NKR_DOF_W + NKR_BF_W + GRAM_AGE_W;
   localparam GRAM_Q_AW = NKR_WST_SLOT_W;
   localparam GRAM_Q_DEPTH = 1 << GRAM_Q_AW;
 
@@ -81,12 +83,14 @@ module nkr_gram #(
   // ==========================================================================
   // che_done has no backpressure. A bundle that finds the queue full is
   // lost and reported as a FIFO overflow.
-  wire                gram_q_wr_ready;
-  wire                gram_q_valid;
-  wire                gram_q_pop;
-  wire [GRAM_Q_W-1:0] gram_q_data;
+  wire                  gram_q_wr_ready;
+  wire                  gram_q_valid;
+  wire                  gram_q_pop;
+  wire [  GRAM_Q_W-1:0] gram_q_data;
+  wire                  gram_q_push = che_done_valid && gram_q_wr_ready;
+  wire [GRAM_AGE_W-1:0] gram_q_deadline_in;
 
-  wire [ GRAM_Q_AW:0] unused_q_count;
+  wire [   GRAM_Q_AW:0] unused_q_count;
 
   nkr_fifo_ram #(
       .WIDTH (GRAM_Q_W),
@@ -104,7 +108,8 @@ module nkr_gram #(
         che_done_snap,
         che_done_resid,
         che_done_dof,
-        che_done_flags
+        che_done_flags,
+        gram_q_deadline_in
       }),
       .rd_valid(gram_q_valid),
       .rd_ready(gram_q_pop),
@@ -119,9 +124,10 @@ module nkr_gram #(
   wire [   NKR_RESID_W-1:0] gram_q_resid;
   wire [     NKR_DOF_W-1:0] gram_q_dof;
   wire [      NKR_BF_W-1:0] gram_q_flags;
+  wire [    GRAM_AGE_W-1:0] gram_q_deadline;
 
   assign {gram_q_slot, gram_q_gen, gram_q_bundle, gram_q_snap, gram_q_resid, gram_q_dof,
-          gram_q_flags} = gram_q_data;
+          gram_q_flags, gram_q_deadline} = gram_q_data;
 
   // Bundles che closed invalid, or that got no slot, are not read
   wire gram_q_read = !gram_q_flags[NKR_BF_INVALID] && !gram_q_flags[NKR_BF_NO_SLOT];
@@ -130,6 +136,7 @@ module nkr_gram #(
   // Reads and accumulation
   // ==========================================================================
   wire gram_local_req;
+  wire gram_read_idle;
   wire [NKR_GEN_W-1:0] gram_local_gen;
   wire [NKR_BUNDLE_W-1:0] gram_local_bundle;
   wire gram_local_gnt;
@@ -156,6 +163,7 @@ module nkr_gram #(
       .queue_bundle     (gram_q_bundle),
       .queue_read       (gram_q_read),
       .queue_pop        (gram_q_pop),
+      .read_idle        (gram_read_idle),
       .local_req        (gram_local_req),
       .local_gen        (gram_local_gen),
       .local_bundle     (gram_local_bundle),
@@ -333,13 +341,18 @@ module nkr_gram #(
       .cfg_child_timeout(cfg_child_timeout),
       .che_done_valid   (che_done_valid),
       .che_done_gen     (che_done_gen),
-      .local_req        (gram_local_req),
+      .local_queued     (gram_q_valid),
+      .read_idle        (gram_read_idle),
+      .queue_push       (gram_q_push),
+      .queue_deadline   (gram_q_deadline_in),
+      .local_request    (gram_local_req),
       .local_gen        (gram_local_gen),
       .local_bundle     (gram_local_bundle),
       .local_snap       (gram_q_snap),
       .local_flags      (gram_q_flags),
       .local_resid      (gram_q_resid),
       .local_dof        (gram_q_dof),
+      .local_deadline   (gram_q_deadline),
       .local_gnt        (gram_local_gnt),
       .local_entry      (gram_local_entry),
       .local_drop       (gram_local_drop),

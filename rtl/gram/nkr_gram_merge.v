@@ -13,13 +13,18 @@ module nkr_gram_merge #(
     input  [                    15:0] cfg_child_timeout,
     input                             che_done_valid,
     input  [           NKR_GEN_W-1:0] che_done_gen,
-    input                             local_req,
+    input                             queue_push,
+    output [          GRAM_AGE_W-1:0] queue_deadline,
+    input                             local_queued,
+    input                             read_idle,
+    input                             local_request,
     input  [           NKR_GEN_W-1:0] local_gen,
     input  [        NKR_BUNDLE_W-1:0] local_bundle,
     input  [          NKR_SNAP_W-1:0] local_snap,
     input  [            NKR_BF_W-1:0] local_flags,
     input  [         NKR_RESID_W-1:0] local_resid,
     input  [           NKR_DOF_W-1:0] local_dof,
+    input  [          GRAM_AGE_W-1:0] local_deadline,
     output                            local_gnt,
     output [          GRAM_ENT_W-1:0] local_entry,
     output                            local_drop,
@@ -81,6 +86,7 @@ module nkr_gram_merge #(
   localparam GRAM_ENT_W = 2;
   localparam GRAM_SRC = 3;
   localparam GRAM_STALE_W = 3;
+  localparam GRAM_AGE_W = NKR_WST_SLOT_W + 17;
 
   // Source states. The local source is reserved when its bundle starts
   // reading, draining while its sums enter the buffer, then done. A child
@@ -94,6 +100,11 @@ module nkr_gram_merge #(
   localparam [1:0] GRAM_DONE = 2'd3;
 
   localparam [15:0] GRAM_TIMER_ONE = 16'd1;
+  localparam [GRAM_AGE_W-1:0] GRAM_AGE_ONE = 1;
+
+  // The head after a stale drop waits a cycle for its child timeout figure
+  reg  gram_l_dropped_q;
+  wire local_req = local_request && !gram_l_dropped_q;
 
   // ==========================================================================
   // Bundle order
@@ -224,22 +235,26 @@ module nkr_gram_merge #(
   // ==========================================================================
   // First generation since reset
   // ==========================================================================
-  // A child tag waits until che has finished a bundle since the reset, then
-  // a tag of an older generation is stale. It comes from before the reset,
-  // or from a pilot that this chip missed, so no local sum would ever join
-  // it and its entry would hold the in-order output until its timer ran
-  // out. The check applies until the first bundle is sent, after which the
-  // last one sent decides, so a wrap of the frame number cannot reach it.
-  reg                 gram_held_q;
+  // Until che has finished a bundle since the reset, every child tag is
+  // dropped as stale when it arrives. A child takes its input no earlier
+  // than its parent, so no frame of this chip's own first generation can
+  // come before that bundle, and what comes is from before the reset. Then,
+  // until the first bundle is sent, a tag of an older generation than that
+  // bundle's is stale. It comes from a pilot that this chip missed, so no
+  // local sum would ever join it and its entry would hold the in-order
+  // output until its timer ran out. After the first bundle is sent the last
+  // one sent decides, so a wrap of the frame number cannot reach the kept
+  // generation.
+  reg                 gram_first_valid_q;
   reg [NKR_GEN_W-1:0] gram_first_gen_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gram_held_q      <= 1'b0;
-      gram_first_gen_q <= {NKR_GEN_W{1'b0}};
-    end else if (che_done_valid && !gram_held_q) begin
-      gram_held_q      <= 1'b1;
-      gram_first_gen_q <= che_done_gen;
+      gram_first_valid_q <= 1'b0;
+      gram_first_gen_q   <= {NKR_GEN_W{1'b0}};
+    end else if (che_done_valid && !gram_first_valid_q) begin
+      gram_first_valid_q <= 1'b1;
+      gram_first_gen_q   <= che_done_gen;
     end
   end
 
@@ -259,6 +274,7 @@ module nkr_gram_merge #(
   reg [GRAM_ENT_W-1:0] gram_c1_idx;
   reg [GRAM_ENT_W-1:0] gram_free_idx;
   integer e;
+  integer k;
   integer n;
 
   always @(*) begin
@@ -304,12 +320,12 @@ module nkr_gram_merge #(
   wire gram_c1_stale = gram_last_valid_q && !gram_older(
       gram_last_gen_q, gram_last_bundle_q, c1_tag_gen, c1_tag_bundle
   );
-  wire gram_c0_before = !gram_last_valid_q && gram_older(
+  wire gram_c0_before = !gram_last_valid_q && (!gram_first_valid_q || gram_older(
       c0_tag_gen, {NKR_BUNDLE_W{1'b0}}, gram_first_gen_q, {NKR_BUNDLE_W{1'b0}}
-  );
-  wire gram_c1_before = !gram_last_valid_q && gram_older(
+  ));
+  wire gram_c1_before = !gram_last_valid_q && (!gram_first_valid_q || gram_older(
       c1_tag_gen, {NKR_BUNDLE_W{1'b0}}, gram_first_gen_q, {NKR_BUNDLE_W{1'b0}}
-  );
+  ));
 
   // Local
   wire gram_l_join = local_req && gram_l_hit && gram_lstate_q[gram_l_idx] == GRAM_NONE;
@@ -318,13 +334,13 @@ module nkr_gram_merge #(
   wire gram_l_open = local_req && !gram_l_hit && !gram_l_stale && gram_free;
 
   // Children, frames of a disabled child are consumed unread
-  wire gram_c0_req = c0_tag_valid && cfg_child_en[0] && gram_held_q;
+  wire gram_c0_req = c0_tag_valid && cfg_child_en[0];
   wire gram_c0_old = gram_c0_stale || gram_c0_before;
   wire gram_c0_join = gram_c0_req && gram_c0_hit && gram_c0state_q[gram_c0_idx] == GRAM_NONE;
   wire gram_c0_dup = gram_c0_req && gram_c0_hit && gram_c0state_q[gram_c0_idx] != GRAM_NONE;
   wire gram_c0_late = gram_c0_req && !gram_c0_hit && gram_c0_old;
   wire gram_c0_open = gram_c0_req && !gram_c0_hit && !gram_c0_old && gram_free && !gram_l_open;
-  wire gram_c1_req = c1_tag_valid && cfg_child_en[1] && gram_held_q;
+  wire gram_c1_req = c1_tag_valid && cfg_child_en[1];
   wire gram_c1_old = gram_c1_stale || gram_c1_before;
   wire gram_c1_join = gram_c1_req && gram_c1_hit && gram_c1state_q[gram_c1_idx] == GRAM_NONE;
   wire gram_c1_dup = gram_c1_req && gram_c1_hit && gram_c1state_q[gram_c1_idx] != GRAM_NONE;
@@ -346,6 +362,195 @@ module nkr_gram_merge #(
   // Body beats are written only while their child is still receiving
   assign c0_body_write = c0_body_valid && gram_c0state_q[c0_body_entry] == GRAM_RECEIVING;
   assign c1_body_write = c1_body_valid && gram_c1state_q[c1_body_entry] == GRAM_RECEIVING;
+
+  // ==========================================================================
+  // Child timeout figures
+  // ==========================================================================
+  // A bundle has CFG_CTO cycles from its first arrival, less its time behind
+  // the pipeline. Entries are held for the bundle's sources only while every
+  // entry is taken and the oldest one waits for a source that is not on its
+  // way, a local sum being on its way while it is read or still queued. Any
+  // other wait for an entry is for the output. The waits are registered and
+  // act a cycle late.
+  wire [GRAM_ENTRIES-1:0] gram_l_behind;
+
+  genvar g;
+  generate
+    for (g = 0; g < GRAM_ENTRIES; g = g + 1) begin : g_behind
+      assign gram_l_behind[g] = local_queued && !gram_older(
+          gram_gen_q[g], gram_bundle_q[g], local_gen, local_bundle
+      );
+    end
+  endgenerate
+
+  wire gram_h_l_coming = gram_h_local == GRAM_RESERVED ||
+      (gram_h_local == GRAM_NONE && |(gram_head & gram_l_behind));
+  wire gram_h_waits = |gram_head && !gram_h_stream && !gram_h_expired && !gram_h_l_coming;
+  wire gram_l_wait = local_req && !gram_l_hit && !gram_l_stale && !gram_free && gram_h_waits;
+  wire gram_c0_wait = gram_c0_req && !gram_c0_hit && !gram_c0_old && !gram_free && gram_h_waits;
+  wire gram_c1_wait = gram_c1_req && !gram_c1_hit && !gram_c1_old && !gram_free && gram_h_waits;
+
+  reg gram_c0_wait_q;
+  reg gram_c1_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_c0_wait_q <= 1'b0;
+      gram_c1_wait_q <= 1'b0;
+    end else begin
+      gram_c0_wait_q <= gram_c0_wait;
+      gram_c1_wait_q <= gram_c1_wait;
+    end
+  end
+
+  // Local bundles. A bundle's time starts when the reader would have started
+  // it had no entry been held for sources, which is its arrival or the
+  // moment that reader became free, whichever is later. The queue clock runs
+  // except while the head waits for the output, and the floor is CFG_CTO
+  // less the age of that free moment. The floor stands still while the
+  // reader reads or waits for the output, runs down while it could start a
+  // bundle, and is set to each bundle's figure as it starts.
+  //
+  // Each bundle is queued with the clock at which its time runs out. The
+  // clock stops once the youngest queued bundle is 2^16 - 1 cycles old, when
+  // every queued bundle's own term is zero anyway. No queued bundle is then
+  // older than GRAM_Q_DEPTH * 2^16, half the range of the clock, so the sign
+  // of the difference is exact across the wrap and a long wait gives zero,
+  // never a long timer.
+  wire gram_l_excused = local_req && !gram_l_hit && !gram_l_stale && !gram_free && !gram_h_waits;
+  wire gram_l_idle = gram_l_wait || (!local_queued && read_idle);
+
+  reg gram_tick_q;
+  reg gram_idle_q;
+  reg [GRAM_AGE_W-1:0] gram_clock_q;
+  reg [GRAM_AGE_W-1:0] gram_clock_next_q;
+  reg [15:0] gram_tail_q;
+  wire gram_step = gram_tick_q && !(&gram_tail_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_tick_q       <= 1'b0;
+      gram_idle_q       <= 1'b0;
+      gram_clock_q      <= {GRAM_AGE_W{1'b0}};
+      gram_clock_next_q <= GRAM_AGE_ONE;
+      gram_tail_q       <= 16'd0;
+    end else begin
+      gram_tick_q <= !gram_l_excused;
+      gram_idle_q <= gram_l_idle;
+      if (gram_step) begin
+        gram_clock_q      <= gram_clock_next_q;
+        gram_clock_next_q <= gram_clock_next_q + GRAM_AGE_ONE;
+      end
+      if (queue_push) begin
+        gram_tail_q <= 16'd0;
+      end else if (gram_step) begin
+        gram_tail_q <= gram_tail_q + GRAM_TIMER_ONE;
+      end
+    end
+  end
+
+  assign queue_deadline = gram_clock_q + {{(GRAM_AGE_W - 16) {1'b0}}, cfg_child_timeout};
+
+  // The head's own term is taken a cycle ahead. A head that has just left
+  // the queue RAM is at most three cycles old and counts as new.
+  wire [GRAM_AGE_W-1:0] gram_l_left = local_deadline -
+      (gram_step ? gram_clock_next_q : gram_clock_q);
+  wire gram_l_pop = gram_l_take || (local_req && gram_l_stale_drop);
+
+  reg gram_l_term_valid_q;
+  reg [15:0] gram_l_term_q;
+  reg [15:0] gram_l_floor_q;
+
+  wire [15:0] gram_l_term = gram_l_term_valid_q ? gram_l_term_q : cfg_child_timeout;
+  wire [15:0] gram_l_fig = (gram_l_term > gram_l_floor_q) ? gram_l_term : gram_l_floor_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_l_term_valid_q <= 1'b0;
+      gram_l_term_q       <= 16'd0;
+      gram_l_dropped_q    <= 1'b0;
+      gram_l_floor_q      <= 16'd0;
+    end else begin
+      gram_l_term_valid_q <= local_queued && !gram_l_pop;
+      gram_l_term_q       <= gram_l_left[GRAM_AGE_W-1] ? 16'd0 : gram_l_left[15:0];
+      gram_l_dropped_q    <= local_req && gram_l_stale_drop;
+      if (gram_l_take) begin
+        gram_l_floor_q <= gram_l_fig;
+      end else if (gram_idle_q && gram_l_floor_q != 16'd0) begin
+        gram_l_floor_q <= gram_l_floor_q - GRAM_TIMER_ONE;
+      end
+    end
+  end
+
+  // Children, the tag waiting at each port, whose time runs while entries
+  // are held for sources
+  reg [15:0] gram_c0_fig_q;
+  reg [15:0] gram_c1_fig_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_c0_fig_q <= 16'd0;
+      gram_c1_fig_q <= 16'd0;
+    end else begin
+      if (!c0_tag_valid || gram_c0_take || c0_tag_drop) begin
+        gram_c0_fig_q <= cfg_child_timeout;
+      end else if (gram_c0_wait_q && gram_c0_fig_q != 16'd0) begin
+        gram_c0_fig_q <= gram_c0_fig_q - GRAM_TIMER_ONE;
+      end
+      if (!c1_tag_valid || gram_c1_take || c1_tag_drop) begin
+        gram_c1_fig_q <= cfg_child_timeout;
+      end else if (gram_c1_wait_q && gram_c1_fig_q != 16'd0) begin
+        gram_c1_fig_q <= gram_c1_fig_q - GRAM_TIMER_ONE;
+      end
+    end
+  end
+
+  // An entry opens with the figure of its first source, and a later source
+  // lowers the timer to its own figure. The local sum does so a cycle after
+  // its join, because its figure takes a compare.
+  wire [15:0] gram_open_fig = gram_l_open ? gram_l_fig :
+      (gram_c0_open ? gram_c0_fig_q : gram_c1_fig_q);
+
+  reg gram_lj_valid_q;
+  reg [GRAM_ENT_W-1:0] gram_lj_entry_q;
+  reg [15:0] gram_lj_fig_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_lj_valid_q <= 1'b0;
+      gram_lj_entry_q <= {GRAM_ENT_W{1'b0}};
+      gram_lj_fig_q   <= 16'd0;
+    end else begin
+      gram_lj_valid_q <= gram_l_join;
+      gram_lj_entry_q <= gram_l_idx;
+      gram_lj_fig_q   <= gram_l_fig;
+    end
+  end
+
+  wire                    gram_c0_le_c1 = gram_c0_fig_q <= gram_c1_fig_q;
+  wire                    gram_c0_le_lj = gram_c0_fig_q <= gram_lj_fig_q;
+  wire                    gram_c1_le_lj = gram_c1_fig_q <= gram_lj_fig_q;
+  reg  [GRAM_ENTRIES-1:0] gram_c0_low;
+  reg  [GRAM_ENTRIES-1:0] gram_c1_low;
+  reg  [GRAM_ENTRIES-1:0] gram_lj_low;
+  reg  [GRAM_ENTRIES-1:0] gram_c0_lower;
+  reg  [GRAM_ENTRIES-1:0] gram_c1_lower;
+  reg  [GRAM_ENTRIES-1:0] gram_lj_lower;
+
+  always @(*) begin
+    for (k = 0; k < GRAM_ENTRIES; k = k + 1) begin
+      gram_c0_low[k] = gram_c0_join && gram_c0_idx == k[GRAM_ENT_W-1:0] &&
+          gram_c0_fig_q < gram_timer_q[k];
+      gram_c1_low[k] = gram_c1_join && gram_c1_idx == k[GRAM_ENT_W-1:0] &&
+          gram_c1_fig_q < gram_timer_q[k];
+      gram_lj_low[k] = gram_lj_valid_q && gram_lj_entry_q == k[GRAM_ENT_W-1:0] &&
+          gram_lj_fig_q < gram_timer_q[k];
+      gram_c0_lower[k] = gram_c0_low[k] && (!gram_c1_low[k] || gram_c0_le_c1) &&
+          (!gram_lj_low[k] || gram_c0_le_lj);
+      gram_c1_lower[k] = gram_c1_low[k] && !gram_c0_lower[k] && (!gram_lj_low[k] || gram_c1_le_lj);
+      gram_lj_lower[k] = gram_lj_low[k] && !gram_c0_lower[k] && !gram_c1_lower[k];
+    end
+  end
 
   // ==========================================================================
   // Table update
@@ -380,6 +585,13 @@ module nkr_gram_merge #(
         // the middle of a streamed frame is cut off as well
         if (gram_open_q[n] && gram_timer_q[n] != 16'd0) begin
           gram_timer_q[n] <= gram_timer_q[n] - GRAM_TIMER_ONE;
+        end
+        if (gram_c0_lower[n]) begin
+          gram_timer_q[n] <= gram_c0_fig_q;
+        end else if (gram_c1_lower[n]) begin
+          gram_timer_q[n] <= gram_c1_fig_q;
+        end else if (gram_lj_lower[n]) begin
+          gram_timer_q[n] <= gram_lj_fig_q;
         end
 
         // Emission start; at a timeout start children still receiving are
@@ -430,7 +642,7 @@ module nkr_gram_merge #(
         if ((gram_l_open || gram_c0_open || gram_c1_open) && gram_free_idx == n[GRAM_ENT_W-1:0]) begin
           gram_open_q[n]    <= 1'b1;
           gram_closing_q[n] <= 1'b0;
-          gram_timer_q[n]   <= cfg_child_timeout;
+          gram_timer_q[n]   <= gram_open_fig;
           gram_lstate_q[n]  <= GRAM_NONE;
           gram_c0state_q[n] <= GRAM_NONE;
           gram_c1state_q[n] <= GRAM_NONE;

@@ -15,6 +15,7 @@ module nkr_gram_read #(
     input  [  NKR_BUNDLE_W-1:0] queue_bundle,
     input                       queue_read,
     output                      queue_pop,
+    output                      read_idle,
     output                      local_req,
     output [     NKR_GEN_W-1:0] local_gen,
     output [  NKR_BUNDLE_W-1:0] local_bundle,
@@ -80,6 +81,7 @@ module nkr_gram_read #(
   wire gram_idle = !gram_active_q;
 
   assign local_req    = queue_valid && gram_idle && gram_room && !gram_last_arrives;
+  assign read_idle    = gram_idle && !gram_last_arrives;
   assign local_gen    = queue_gen;
   assign local_bundle = queue_bundle;
 

@@ -95,6 +95,13 @@ longint        tree_may_count      = 0;
 longint        tree_may_flagged    = 0;
 longint        tree_merge_expected = 0;
 
+// Root output by slot number: every RE, and those zeroed with INVALID alone,
+// with MERGE_TO or with another fault flag
+longint        tree_slot_out       [20];
+longint        tree_slot_invalid   [20];
+longint        tree_slot_merge     [20];
+longint        tree_slot_other     [20];
+
 // Bundle polling
 bit            tree_poll_on        = 1'b0;
 int            tree_pollers        = 0;
@@ -245,6 +252,32 @@ task automatic tree_out_monitor();
       tree_out_re(u_harness.vchip[0].ul_out_tdata, u_harness.vchip[0].ul_out_tuser,
                   u_harness.vchip[0].ul_out_tlast, u_harness.vchip[0].cycle);
     end
+  end
+endtask
+
+// Root output counted by slot and fault flags, beside the scoreboard
+task automatic tree_tally_monitor();
+  bit [15:0] fault;
+  int slot;
+  for (int s = 0; s < 20; s++) begin
+    tree_slot_out[s]     = 0;
+    tree_slot_invalid[s] = 0;
+    tree_slot_merge[s]   = 0;
+    tree_slot_other[s]   = 0;
+  end
+  forever begin
+    @(posedge u_harness.clk);
+    if (u_harness.vchip[0].rst_n !== 1'b1 || u_harness.vchip[0].ul_out_tvalid !== 1'b1 ||
+        u_harness.vchip[0].ul_out_tready !== 1'b1)
+      continue;
+    slot = int'(u_harness.vchip[0].ul_out_tuser[8:4]);
+    if (slot >= 20) continue;
+    fault = u_harness.vchip[0].ul_out_tuser[51:36] & TREE_FAULT_FLAGS;
+    tree_slot_out[slot]++;
+    if (fault == 16'(1 << FL_INVALID) && u_harness.vchip[0].ul_out_tdata == '0)
+      tree_slot_invalid[slot]++;
+    else if (fault[TREE_FL_MERGE_TO]) tree_slot_merge[slot]++;
+    else if (fault != 0) tree_slot_other[slot]++;
   end
 endtask
 
@@ -456,6 +489,27 @@ task automatic tree_configure(int at_sfn, int at_slot);
                      env.f_used));
 endtask
 
+// CFG_BTO, CFG_CTO and CFG_MTO kept at the values they reset to, which every
+// chip must share
+task automatic tree_reset_timeouts();
+  bit [15:0] addr[3] = '{REG_CFG_BTO, REG_CFG_CTO, REG_CFG_MTO};
+  bit [31:0] v, root[3];
+  for (int i = 0; i < 3; i++) begin
+    tree_apb[0].rd(addr[i], root[i]);
+    for (int c = 1; c < CHIPS; c++) begin
+      tree_apb[c].rd(addr[i], v);
+      if (v != root[i])
+        env.fail($sformatf("chip %0d register 0x%04x resets to %0d, the root's to %0d", c,
+                           addr[i], v, root[i]));
+    end
+  end
+  env.sc.bto = int'(root[0]);
+  env.sc.cto = int'(root[1]);
+  env.sc.mto = int'(root[2]);
+  env.note($sformatf("reset timeouts: CFG_BTO %0d, CFG_CTO %0d, CFG_MTO %0d", env.sc.bto,
+                     env.sc.cto, env.sc.mto));
+endtask
+
 task automatic tree_schedule(int at_slot, int classes[14]);
   int v = 0;
   for (int y = 0; y < 14; y++) v |= (classes[y] & 3) << (2 * y);
@@ -612,15 +666,16 @@ task automatic tree_set_delay(int c, int cycles);
   tree_delay[c] = cycles;
 endtask
 
-// BUNDLE_OK of one chip read back to back while a pilot symbol runs
-task automatic tree_poll(int c);
+// BUNDLE_OK, or another bundle counter, of one chip read back to back while
+// a pilot symbol runs
+task automatic tree_poll(int c, int counter = CNT_BUNDLE_OK);
   bit [31:0] v;
   longint read_start, previous;
   tree_pollers++;
   previous = u_harness.vchip[0].cycle;
   while (tree_poll_on) begin
     read_start = u_harness.vchip[0].cycle;
-    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * CNT_BUNDLE_OK), v);
+    tree_apb[c].rd(REG_CNT_BASE + 16'(4 * counter), v);
     while (longint'(tree_poll_count[c]) < longint'(v) - tree_poll_base[c] &&
            tree_poll_count[c] < TREE_MAX_BUNDLES) begin
       tree_seen[c][tree_poll_count[c]] = u_harness.vchip[0].cycle;

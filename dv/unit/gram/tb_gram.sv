@@ -170,6 +170,8 @@ module tb_gram_h #(
 
   int           cycle;
   int           child_last_cycle[2];
+  int           arrival_cycle   [longint];  // first arrival of a bundle, local or child
+  int           close_cycle     [longint];  // last beat of its merged frame
   frame_t       expect_q[$];
   child_frame_t child_q [2] [$];
 
@@ -299,6 +301,9 @@ module tb_gram_h #(
     logic [43:0] gram[NSC];
     int slot = next_slot;
     next_slot = (next_slot + 1) % SLOTS;
+    if (!arrival_cycle.exists(longint'(gen) * 256 + longint'(bundle))) begin
+      arrival_cycle[longint'(gen)*256+longint'(bundle)] = cycle;
+    end
     frame.gen    = gen;
     frame.bundle = bundle;
     frame.snap   = make_snap(cfg_id);
@@ -421,6 +426,12 @@ module tb_gram_h #(
             lnk_gram_valid[c] = 1'b1;
             lnk_gram_data[c]  = beat;
             lnk_gram_last[c]  = k == beats;
+            if (k == 0) begin
+              automatic longint key = longint'(cf.frame.gen) * 256 + longint'(cf.frame.bundle);
+              if (!arrival_cycle.exists(key) || arrival_cycle[key] > cycle) begin
+                arrival_cycle[key] = cycle;
+              end
+            end
             do begin
               @(posedge clk);
               if (!run) cut = 1;
@@ -503,6 +514,7 @@ module tb_gram_h #(
       if (last) begin
         automatic longint key = longint'(got.gen) * 256 + longint'(got.bundle);
         frames_out++;
+        close_cycle[key] = cycle;
         last_out_cycle.push_back(cycle);
         if (expect_q.size() == 0) begin
           error($sformatf("unexpected frame for bundle %0d", got.bundle));
@@ -548,6 +560,50 @@ module tb_gram_h #(
       n_overflow += int'(gram_err[NKR_ERR_FIFO_OVF]);
     end
   end
+
+  // Pipeline allowances: a bundle's reads or drain, whichever is longer,
+  // and a frame on the output, each with a few cycles of latency
+  localparam int CTO_E = 3000;
+  localparam int PIPE_BUNDLE = ((A > GB) ? A : GB) + 8;
+  localparam int PIPE_FRAME = GB + 9;
+
+  // A bundle closes no sooner than CFG_CTO after its first arrival and no
+  // later than that plus the allowance
+  task automatic check_close(input string part, input int g, input int bundle, input int allowance);
+    longint key = longint'(g) * 256 + longint'(bundle);
+    int cto = int'(cfg_child_timeout);
+    int took;
+    if (!arrival_cycle.exists(key) || !close_cycle.exists(key)) begin
+      error($sformatf("%s: bundle %0d not seen", part, bundle));
+      return;
+    end
+    took = close_cycle[key] - arrival_cycle[key];
+    if (took < cto || took > cto + allowance) begin
+      error($sformatf(
+            "%s: bundle %0d closed %0d cycles after its first arrival, expected %0d to %0d",
+            part,
+            bundle,
+            took,
+            cto,
+            cto + allowance
+            ));
+    end
+  endtask
+
+  // The same for bundles 0 to n - 1 of one generation, read back to back:
+  // the pipeline starts bundle b no earlier than its arrival and than one
+  // bundle's reads after the one before, and it then needs the reads and two
+  // frames on the output
+  task automatic check_paced(input string part, input int g, input int n);
+    int read_at = 0;
+    for (int b = 0; b < n; b++) begin
+      longint key = longint'(g) * 256 + longint'(b);
+      if (!arrival_cycle.exists(key)) continue;
+      if (b == 0 || arrival_cycle[key] > read_at + PIPE_BUNDLE) read_at = arrival_cycle[key];
+      else read_at = read_at + PIPE_BUNDLE;
+      check_close(part, g, b, read_at - arrival_cycle[key] + PIPE_BUNDLE + 2 * PIPE_FRAME);
+    end
+  endtask
 
   task automatic wait_out(input int frames, input int limit);
     int spent = 0;
@@ -972,13 +1028,15 @@ module tb_gram_h #(
     n_stale_err = 0;
     n_stale_cnt = 0;
     n_cfg_mism  = 0;
+    // The children's frames follow the local bundle at once, the earliest
+    // that a child taking its input with its parent can send them
     gen++;
+    @(negedge clk);
+    issue_local(gen, 0, 0, 7, 0, f);
     fc0 = child_frame(gen, 0, 7);
     fc1 = child_frame(gen, 0, 7);
     send_child(0, fc0, 0, GB);
     send_child(1, fc1, 0, GB);
-    @(negedge clk);
-    issue_local(gen, 0, 0, 7, 0, f);
     expect_q.push_back(merged(f, 1, fc0, 1, fc1, 1, 0, 0));
     for (int b = 1; b < 4; b++) begin
       issue_local(gen, b, 0, 7, 0, f);
@@ -992,24 +1050,43 @@ module tb_gram_h #(
     expect_counts("C reset", 0, 0, 0);
 
     // ------------------------------------------------------------------------
-    // D: child frames from before a reset
+    // D1: child frames from before a reset
     // ------------------------------------------------------------------------
-    // Both children still send the generation from before the reset. Their
-    // tags wait until the first local bundle, then leave as stale at once,
-    // as does a later one of child 1 that comes before anything was sent.
-    // The new bundle must leave well before its child timer could run out.
+    // Both children still send a backlog of the generation from before the
+    // reset. Before che has finished a bundle, each tag is dropped as stale
+    // when it arrives, so the backlog drains at the pace of the frames and
+    // nothing is held for the first local bundle.
     cfg_child_timeout = 16'd3000;
+    child_gap_pct     = 0;
     reset_unit();
     n_child_to  = 0;
     n_stale_err = 0;
     n_stale_cnt = 0;
     n_cfg_mism  = 0;
-    send_child(0, child_frame(gen, 5, 7), 0, GB);
-    send_child(1, child_frame(gen, 6, 7), 0, GB);
-    repeat (200) @(negedge clk);
-    if (u_dut.u_merge.gram_open_q != '0 || n_stale_cnt != 0 || frames_out != 0) begin
-      error("D: a child frame was taken before the first local bundle");
+    for (int b = 0; b < 6; b++) send_child(0, child_frame(gen, 10 + b, 7), 0, GB);
+    for (int b = 0; b < 4; b++) send_child(1, child_frame(gen, 20 + b, 7), 0, GB);
+    begin
+      automatic int spent = 0;
+      automatic int limit = 6 * (GB + 4) + 50;
+      while ((child_q[0].size() != 0 || child_q[1].size() != 0 || lnk_gram_valid[0] ||
+              lnk_gram_valid[1]) && spent < limit) begin
+        @(negedge clk);
+        spent++;
+      end
+      if (spent >= limit) error("D1: child frames held before the first local bundle");
     end
+    if (u_dut.u_merge.gram_open_q != '0 || frames_out != 0) begin
+      error("D1: a child frame was taken before the first local bundle");
+    end
+    expect_counts("D1 before the first bundle", 0, 10, 0);
+
+    // ------------------------------------------------------------------------
+    // D2: the first bundle after a reset
+    // ------------------------------------------------------------------------
+    // Until the first bundle is sent, a child tag of a generation older
+    // than that of the first local bundle is stale, as is the one of child
+    // 1 here. The new bundle must leave well before its child timer could
+    // run out.
     gen++;
     issue_local(gen, 0, 0, 7, 0, f);
     fc0 = child_frame(gen, 0, 7);
@@ -1019,7 +1096,126 @@ module tb_gram_h #(
     send_child(1, fc1, 0, GB);
     expect_q.push_back(merged(f, 1, fc0, 1, fc1, 1, 0, 0));
     wait_out(1, 1500);
-    expect_counts("D before the reset", 0, 3, 0);
+    expect_counts("D2 first bundle", 0, 1, 0);
+
+    // ------------------------------------------------------------------------
+    // E1: a child misses the pilot
+    // ------------------------------------------------------------------------
+    // Twelve bundles come at once and child 0 sends nothing. Each bundle
+    // must leave INCOMPLETE no sooner than CFG_CTO after its own arrival,
+    // and no later than that plus the time the pipeline holds it.
+    cfg_root          = 1'b1;
+    cfg_child_en      = 2'b01;
+    cfg_child_timeout = 16'(CTO_E);
+    gnt_pct           = 100;
+    ready_pct         = 100;
+    child_gap_pct     = 0;
+    gen++;
+    base = frames_out;
+    for (int b = 0; b < 12; b++) begin
+      issue_local(gen, b, 0, 7, 0, f);
+      expect_q.push_back(merged(f, 1, f, 0, f, 0, 1, 0));
+    end
+    wait_out(base + 12, 4 * CTO_E);
+    check_paced("E1", gen, 12);
+    expect_counts("E1 missed pilot", 12, 0, 0);
+
+    // ------------------------------------------------------------------------
+    // E2: this chip misses the pilot, its child does not
+    // ------------------------------------------------------------------------
+    // Child 0's frames come 200 cycles apart and no local bundle joins them.
+    // A child frame is taken whole once its tag is, so the fifth waits at
+    // the port for an entry, and each bundle must leave within CFG_CTO of
+    // its tag's arrival, plus two frames on the output.
+    gen++;
+    base = frames_out;
+    for (int b = 0; b < 12; b++) begin
+      fc0 = child_frame(gen, b, 7);
+      send_child(0, fc0, 200 * b, GB);
+      expect_q.push_back(merged(f, 0, fc0, 1, fc0, 0, 1, 0));
+    end
+    wait_out(base + 12, 4 * CTO_E + 2400);
+    for (int b = 0; b < 12; b++) check_close("E2", gen, b, 2 * PIPE_FRAME);
+    expect_counts("E2 missed local", 0, 0, 0);
+
+    // ------------------------------------------------------------------------
+    // E3: a child's tag older than its local bundle
+    // ------------------------------------------------------------------------
+    // Child 1 misses the pilot. Child 0's tag of bundle 4 comes while every
+    // entry waits for child 1, and the local bundle 4 only later, so the
+    // bundle's time runs from the child's tag.
+    cfg_child_en = 2'b11;
+    gen++;
+    base = frames_out;
+    locals.delete();
+    for (int b = 0; b < 4; b++) begin
+      issue_local(gen, b, 0, 7, 0, f);
+      locals.push_back(f);
+    end
+    for (int b = 0; b < 5; b++) begin
+      fc0 = child_frame(gen, b, 7);
+      send_child(0, fc0, (b < 4) ? 20 : 600, GB);
+      if (b < 4) expect_q.push_back(merged(locals[b], 1, fc0, 1, fc0, 0, 1, 0));
+      else fc1 = fc0;
+    end
+    repeat (1000) @(negedge clk);
+    issue_local(gen, 4, 0, 7, 0, f);
+    expect_q.push_back(merged(f, 1, fc1, 1, fc1, 0, 1, 0));
+    wait_out(base + 5, 3 * CTO_E);
+    for (int b = 0; b < 4; b++) check_close("E3", gen, b, (b + 1) * PIPE_BUNDLE + 2 * PIPE_FRAME);
+    check_close("E3", gen, 4, 2 * PIPE_FRAME);
+    expect_counts("E3 early child", 5, 0, 0);
+
+    // ------------------------------------------------------------------------
+    // E4: bundles queued behind a slow output
+    // ------------------------------------------------------------------------
+    // Twenty bundles come at once and the output takes a beat in three
+    // cycles in four, so the last ones wait in the queue far longer than
+    // CFG_CTO. The children are as far behind, sending each frame at the
+    // pace of a chip of this size. Time behind the pipeline counts nothing,
+    // so every bundle must leave whole.
+    cfg_child_timeout = 16'd600;
+    ready_pct         = 40;
+    child_gap_pct     = 10;
+    gen++;
+    base = frames_out;
+    for (int b = 0; b < 20; b++) begin
+      issue_local(gen, b, 0, 7, 0, f);
+      fc0 = child_frame(gen, b, 7);
+      fc1 = child_frame(gen, b, 7);
+      send_child(0, fc0, 100 + b * PIPE_BUNDLE + below(40), GB);
+      send_child(1, fc1, 100 + b * PIPE_BUNDLE + below(40), GB);
+      expect_q.push_back(merged(f, 1, fc0, 1, fc1, 1, 0, 0));
+    end
+    wait_out(base + 20, 40 * PIPE_BUNDLE + 20 * 4 * PIPE_FRAME);
+    begin
+      automatic longint key = longint'(gen) * 256 + 19;
+      if (close_cycle.exists(key) && close_cycle[key] - arrival_cycle[key] <= 600) begin
+        error("E4: the last bundle did not queue longer than CFG_CTO");
+      end
+    end
+    expect_counts("E4 slow output", 0, 0, 0);
+
+    // ------------------------------------------------------------------------
+    // E5: a child misses a long pilot
+    // ------------------------------------------------------------------------
+    // Forty bundles come one every 48 cycles, faster than they are read, and
+    // child 0 sends nothing. Once the first ones time out, the rest must
+    // follow at the pace of the reads, each within CFG_CTO of the time the
+    // pipeline would have started it.
+    cfg_child_en      = 2'b01;
+    cfg_child_timeout = 16'(CTO_E);
+    ready_pct         = 100;
+    gen++;
+    base = frames_out;
+    for (int b = 0; b < 40; b++) begin
+      issue_local(gen, b, 0, 7, 0, f);
+      expect_q.push_back(merged(f, 1, f, 0, f, 0, 1, 0));
+      repeat (47) @(negedge clk);
+    end
+    wait_out(base + 40, 3 * CTO_E + 40 * 4 * PIPE_BUNDLE);
+    check_paced("E5", gen, 40);
+    expect_counts("E5 long pilot", 40, 0, 0);
 
     // ------------------------------------------------------------------------
     // Result
