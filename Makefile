@@ -102,7 +102,7 @@ CI_RUNS     := $(patsubst ci/%,%,$(filter ci/%,$(RUNS)))
 # so that short runs fill the end. SLOW_BUILDS holds the top-level builds of
 # CI by their CPU time, and make ci starts these builds first. The lists
 # hold measured figures and only set the order.
-SLOW_TESTS  := accuracy tree_quad cover_dn_stall reconfig tree_order frame_wrap tree_child_reset cover_child_wait \
+SLOW_TESTS  := accuracy tree_quad apb_core_reset tree_reset_drain tree_child_miss cover_dn_stall reconfig tree_order frame_wrap tree_child_reset cover_child_wait \
                tree_reset_recover tree_drop cover_dl_cut tree_stale_epoch tree_drop_data tree_crc_slot tree_crc che
 SLOW_BUILDS := a16_l8_c4 a64_l16_c2 a16_l4_c2 a32_l8_c2 a128_l16_c1 a64_l16_c1 a16_l4_c1
 runs_on      = $(foreach run,$(2),$(if $(filter $(1),$(word 2,$(subst /, ,$(run)))),$(run)))
@@ -113,6 +113,10 @@ ACCEPT_RUNS := $(patsubst accept/%,%,$(filter accept/%,$(RUNS)))
 UNIT_TESTS  := $(patsubst dv/unit/%/,%,$(wildcard dv/unit/*/))
 
 TEST_TIMEOUT ?= 900
+
+# The full-size accept runs take up to 1,054 s of CPU time on a loaded machine
+# (tree_quad_full), so they get a limit of their own.
+ACCEPT_TIMEOUT ?= 3600
 NUMPY_RESULT := $(BUILD_DIR)/test/numpy/result
 
 run_results = $(1:%=$(BUILD_DIR)/test/%/result)
@@ -162,6 +166,7 @@ $(BUILD_DIR)/test/%/result: $$(call run_build,$$*)/build.log FORCE
 	@rm -f $(@D)/coverage.dat $(@D)/coverage.dat.gz
 	@$(if $(filter $*,$(COVERAGE_RUNS)),NKR_TEST_TIMEOUT=$(COVERAGE_TIMEOUT) \
 	  NKR_RUN_ARGS=+verilator+coverage+file+$(@D)/coverage.dat) \
+	  $(if $(filter $*,$(ACCEPT_RUNS)),NKR_TEST_TIMEOUT=$(ACCEPT_TIMEOUT)) \
 	  dv/bin/run_test $* $(call run_build,$*) $(@D) $(KNOWN_FAILURES)
 	@if [[ -f $(@D)/coverage.dat ]]; then gzip -f $(@D)/coverage.dat; fi
 
