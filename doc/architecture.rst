@@ -31,7 +31,7 @@ prefix.
                                                       |
                                         UL AXI-S out (root), parent (non-root)
 
-Two clocks are used. The core clock ``clk`` runs at 491.52 MHz (2.035 ns) and
+Two clocks are used. The core clock ``clk`` runs at 491.52 MHz (2.0345 ns) and
 clocks every datapath, both AXI4-Stream directions and the three tree ports.
 The APB clock ``pclk`` is asynchronous to it. Each domain has its own
 active-low asynchronous reset, released through ``nkr_reset_sync``.

@@ -751,3 +751,106 @@ the store (``make model``, wst run) holds the input FIFO and the hold.
        expired hold, so a released context never carries a count.
      - wst unit test (the model applies the same rule each cycle); make
        formal-ci (a_free_unowned, bounded).
+
+5. Review of tree recovery, the APB crossing and the constraints
+================================================================
+
+The cases below were worked through on the landed design and its
+constraints. Each fix was made where the cause lies, and each test was seen
+to fail on the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T-01
+     - A child misses a pilot of 74 one-PRB bundles on two 64-antenna
+       chips. A merge entry loaded its CFG_CTO timer when it opened, and a
+       local sum opened one only when one of the four was free, so the
+       bundles closed four at a time, one CFG_CTO apart. The backlog ran
+       about 76,000 cycles, 840 of the next slot's 888 data REs were
+       dropped with FIFO_OVF and its bundles 0 to 3 were invalid.
+     - high
+     - A bundle's timer counts from its first arrival. The cycles that a
+       local bundle or a child's tag waits for an entry while every entry
+       is held and the oldest waits for a source that is not on its way are
+       charged against it, and an entry opens, or a later source lowers it,
+       with what is left. Time behind gram's own reads is not charged,
+       because the children's frames of the bundle are as late.
+     - make test-tree_child_miss (a16_l4_c2 in CI, a64_l16_c2 in the
+       accept suite); gram unit test; checker assertions in nkr_gram_chk.
+   * - T-02
+     - A root is reset 100 cycles into a pilot of 74 one-PRB bundles at 16
+       layers. It held its child's 70 frames of that pilot until its own
+       first bundle of the next pilot and then dropped them one about every
+       60 cycles, while the new bundles' timers ran out first, so bundles
+       0 to 3 of the next pilot were invalid with CHILD_TO.
+     - high
+     - Until che has finished its first bundle since the reset, a child
+       Gram frame is dropped with STALE when its tag arrives. Under the
+       skew rule no frame of the chip's own first generation comes before
+       that bundle.
+     - make test-tree_reset_drain (a64_l16_c2); make
+       test-tree_reset_recover (frames from before the reset dropped, the
+       next slot valid everywhere); gram unit test.
+   * - T-03
+     - rst_n falls within the setup window of a pclk edge while an APB
+       write waits for the core's acknowledge. The core-up flag came from
+       a reset synchronizer that rst_n cleared asynchronously and was data
+       of the bridge's state, request, ready, error and read data flops, so
+       the bridge could end idle with its request set. The write answered
+       PSLVERR then ran after the release, and the first read returned its
+       answer unexecuted.
+     - high
+     - The core's live and up flags reach pclk only through the handshake
+       synchronizer under the APB reset. After a reset the core keeps its
+       up flag low until it has seen the pclk side halted, so no reset is
+       missed and no request from before it is served after the release.
+     - make test-apb_core_reset (a16_l4_c1, three pclk frequencies); seq
+       unit test; checker assertions in nkr_seq_chk.
+   * - T-04
+     - The clocks were declared asynchronous, while the held request (49
+       bits) and response (33 bits) cross without synchronizers, qualified
+       by a synchronized request or acknowledge, with nothing bounding
+       their skew.
+     - medium
+     - Every path between clk and pclk is bounded by one clk period,
+       ignoring clock latency, and hold between them is not checked.
+     - make synth-seq; make pnr (seq), both clocks met at WC and BC.
+   * - T-05
+     - In a unit run rst_n carries the synchronized core reset, but it was
+       false-pathed, so the release that the datasheet serves in the next
+       cycle was timed nowhere.
+     - medium
+     - rst_n of a unit is a registered input with the register budget, and
+       recovery and removal are checked at every reset pin. Only the chip's
+       reset ports are false paths. Synthesis still times data pins only,
+       because the reset nets are not buffered before placement.
+     - make pnr (ing_frame and seq), recovery and removal of rst_n in the
+       corner report.
+   * - T-06
+     - The SDC timed 2,035.0 ps, not the 2,034.5 ps of 491.52 MHz, and
+       pclk at 100 MHz with 4,000 ps budgets, while the testbench runs pclk
+       at up to 345 MHz and no document gave its range.
+     - low
+     - The clock is 2,034.5 ps. The datasheet gives pclk up to 350 MHz, and
+       the SDC times it there with 40 % of its period for each APB budget.
+     - make synth-seq, make pnr (seq).
+   * - T-07
+     - make coverage keyed a waiver by unit and kind, so waiving one wst
+       cover point hid every cover point of wst.
+     - medium
+     - A cover point is waived by name, and a malformed waiver fails.
+     - make coverage; the CI coverage data with c_no_slot zeroed fails it.
+   * - T-08
+     - The SerDes model delayed 49 cycles, 99.7 ns, under the 100 ns a hop
+       of the requirements, and the four-chip figures were measured with it.
+     - low
+     - The model delays 50 cycles (101.7 ns), and the four-chip runs were
+       made again.
+     - make accept (tree_quad_full), make test-tree_quad, test-link.

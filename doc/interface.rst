@@ -49,7 +49,8 @@ port              dir  width                description
 ================  ===  ===================  ======================================
 clk               in   1                    core clock, 491.52 MHz
 rst_n             in   1                    core reset, active low, asynchronous
-pclk              in   1                    APB clock, asynchronous to clk
+pclk              in   1                    APB clock, unrelated to clk, up to
+                                            350 MHz
 presetn           in   1                    APB reset, active low, asynchronous
 ul_in_tvalid      in   1                    uplink input
 ul_in_tready      out  1
@@ -272,10 +273,13 @@ them, for example in a bundle that an earlier symbol has yet to output. Its
 other REs are output as zeros with GEN_MISM, and every RE with NO_WEIGHTS when
 no pilot had completed since the core reset.
 
-The input is accepted while the downlink queue has room and is held with
-``dl_in_tready`` low otherwise, for example while uplink data bursts use the
-array. It is ignored, with ``dl_in_tready`` low, while the DL enable bit of
-ROLE is clear and on a chip that is not the root.
+An RE is accepted while the downlink queue has room, and the first RE of a
+symbol also needs one of the two pin contexts, which is freed once the last RE
+of its symbol has been issued to the array. Otherwise the input is held with
+``dl_in_tready`` low, for example while uplink data bursts use the array or
+while two earlier symbols hold both contexts behind a stalled output. It is
+ignored, with ``dl_in_tready`` low, while the DL enable bit of ROLE is clear
+and on a chip that is not the root.
 
 Every accepted RE yields exactly ``NKR_BEATS`` output beats, in input order,
 on every chip. Antenna 16b + i is lane i of beat b, ``tdata[32i+31:32i]`` as
@@ -347,7 +351,19 @@ differs from the root's makes the bundle incomplete.
 
 Every chip waits for each enabled child's Gram frame of a bundle for up to
 CFG_CTO cycles from the first arrival of that bundle, local or child, and then
-sends the bundle on with INCOMPLETE and raises CHILD_TO. The root answers a
+sends the bundle on with INCOMPLETE and raises CHILD_TO. A local bundle
+arrives when che has finished it, and a child's frame when its tag reaches
+the chip. The cycles that an arrival waits for one of gram's four merge
+entries, while each entry holds a bundle that waits for a source not on its
+way, count against its CFG_CTO. The time that it spends behind gram's reads
+of earlier bundles does not count, because the children's frames of the
+bundle are as late. A bundle whose CFG_CTO has run out by the time it gets
+an entry is closed as soon as its local sum is in, so the bundles of a pilot
+that a child missed close one after another at the pace of gram and inv.
+The last of 74 one-PRB bundles closed 5,417 cycles after the pilot's last
+beat on two 64-antenna chips (``make test-tree_child_miss``, a64_l16_c2,
+seed 1), and every data RE of that slot left the root as zeros with
+INVALID. The root answers a
 bundle with INVALID or INCOMPLETE by an inverse tag beat that carries INVALID
 and no body beats, so the bundle is invalid on every chip that holds it and
 its data REs leave the root as zeros with INVALID. post waits for each enabled
@@ -355,16 +371,22 @@ child's partial of an RE for up to CFG_MTO cycles from the RE's arrival from
 mac, and an RE that is not complete by then leaves as zeros with MERGE_TO. A
 child frame or partial older than the one awaited is dropped with STALE.
 
-After a core reset a chip holds its children's Gram frames at its child ports
-until che has finished its first bundle, whose generation is kept. Until the
-chip sends its first merged bundle, a child Gram frame of an older generation
-is dropped when its tag arrives, because it comes from before the reset or
-from a pilot that the chip missed, and no local sum will join it. Each such
-frame raises STALE and counts once in the STALE counter. Nothing of it leaves
-the chip, so its bundle times out with BUNDLE_TO on the chips that hold it. A
-reset chip therefore costs the tree no more than the slot of its reset, and
-every bundle of the first slot whose pilot starts after the chip is out of
-reset and its tree ports are up again is valid on every chip.
+After a core reset a chip drops every child Gram frame whose tag arrives
+before che has finished its first bundle since the reset. Under the skew rule
+of section 5.5 no frame of the chip's own first generation can arrive before
+then, so such a frame comes from before the reset. The generation of that
+first bundle is kept, and until the chip sends its first merged bundle a
+child Gram frame of an older generation is dropped in the same way, because
+it comes from a pilot that the chip missed and no local sum will join it.
+Each dropped frame raises STALE and counts once in the STALE counter. Nothing
+of it leaves the chip, so its bundle times out with BUNDLE_TO on the chips
+that hold it. A reset chip therefore costs the tree no more than the slot of
+its reset. Every bundle of the first slot whose pilot starts after the chip
+is out of reset, its tree ports are up again and the Gram frames that its
+children queued meanwhile have reached it, is valid on every chip. Those
+frames are at most one a bundle of the pilot that the reset cut, and they
+arrive at the rate of the port, one frame in ``NKR_GB_BEATS + 1`` cycles or
+more.
 
 A chip that misses a pilot symbol holds no generation for that slot. Its own
 data REs of the slot carry NO_WEIGHTS, it raises NO_WEIGHTS, and it counts no
@@ -408,7 +430,12 @@ chips  chip    ROLE    ports used
 
 A port takes its enable one cycle after the ROLE write. A port whose bit is
 clear is held as after a core reset, and setting the bit again starts a new
-link session, so ROLE is written once before traffic starts. The inverse and
+link session, so ROLE is written before traffic starts. Under traffic two
+kinds of ROLE write are allowed. The enable bit of a lost child may be
+cleared at any time, and the UL and DL enable bits may change while their
+input is between symbols. Uplink symbols that arrive while the UL enable bit
+is clear are ignored. Any other ROLE write under traffic is forbidden, and so
+is a change of the UL enable bit inside an RE. The inverse and
 downlink layer streams go to every enabled child in the same cycle, so a slow
 child holds both streams, and with them the chip's own weight generation.
 
@@ -443,7 +470,7 @@ A tree is started in the following order:
 2. Write ROLE on every chip, in any order. Each enabled port leaves QUIET
    after 1,024 cycles and comes up once its partner is enabled. Poll STATUS on
    every chip until each enabled port reads link up (bit 0 for the parent
-   port, bits 1 and 2 for the child ports). With 49-cycle hops the harness
+   port, bits 1 and 2 for the child ports). With 50-cycle hops the harness
    links are up within 1,400 cycles of the first ROLE write.
 3. Write the same shadow set, pilot table and slot schedule to every chip and
    arm COMMIT with the same target on every chip (section 6.2).
@@ -471,7 +498,7 @@ within CFG_CTO cycles of the parent's own sum, its partial of an RE within
 CFG_MTO cycles of the parent's own RE (section 5.1), and post treats its
 oldest RE as late once its alignment buffer holds 248 REs (architecture
 document, section 4.8), which at the legal rate is ``248 * c`` cycles of
-input. The allowance of 250 cycles covers one hop of 49 cycles with the
+input. The allowance of 250 cycles covers one hop of 50 cycles with the
 framing of partials and Gram frames. On a tree of depth two the rule is
 applied at the root to the skew of the deepest leaf behind the root, with
 500 cycles in place of 250, which is 492 cycles at the reset timeouts. A
@@ -523,8 +550,8 @@ address        name             type  content
 0x0038         CFG_MTO          SH    [15:0] merge timeout, cycles
 0x003C         COMMIT           RW    [9:0] target sfn, [14:10] target slot,
                                       [31] armed
-0x0040         STATUS           RO    [3:0] link up (up, dn0, dn1, spare),
-                                      [8] commit armed
+0x0040         STATUS           RO    [3:0] port in UP (up, dn0, dn1,
+                                      spare), [8] commit armed
 0x0044         ERR              W1C   sticky error bits, section 6.4
 0x0048         IRQ_EN           RW    interrupt enables, one per ERR bit
 0x004C         IRQ_STATUS       RO    ERR and IRQ_EN
@@ -548,9 +575,15 @@ address        name             type  content
 
 Types: RO read only, RW read and write, SH shadowed (read returns the
 shadow), W1C write one to clear, RC read returns the count and any write
-clears it.
+clears it. A write to an RO register is ignored and completes without
+PSLVERR.
 
-The reset values of the active and shadow sets are K = 16, PRBs 0 to 272,
+A STATUS link bit is set while its port is in UP. A port whose partner has
+gone silent for ``NKR_LINK_DOWN_CYC`` cycles raises LINK_DOWN and stays in
+UP, so silence alone leaves its bit set (tree port document, section 8).
+
+The reset values of the active and shadow sets are K = NKR_LAYERS, PRBs 0 to
+NKR_PRBS - 1,
 P = 2, L = 4, ZF = 0, F = 4, gain reference 0, floor 1.0, ZF threshold
 0x0010, MMSE threshold 64.0, id 0, a bundle timeout of 32,768 cycles (section
 6.7) and child and merge timeouts of 4,096 cycles. ROLE resets to zero, so the
@@ -566,7 +599,8 @@ variance is the floor and NEAR_SING cannot be relied on there.
 
 Software writes the shadowed registers in any order and then writes COMMIT
 with the target frame and slot and the armed bit. The commit is taken at the
-first uplink beat whose sfn and slot equal the target. The shadow set is then
+first uplink beat whose sfn and slot equal the target. A COMMIT write with the
+armed bit clear disarms a pending commit. The shadow set is then
 checked and, if legal, becomes the active set for that beat and every later
 one. The armed bit clears and the COMMIT event bit of ERR is set. An illegal
 set is refused: the old active set stays, CFG_ILLEGAL is set and the armed bit
@@ -578,8 +612,9 @@ clears. A set is legal when
 * ``max(1, floor(count / P)) <= NKR_BUNDLES``.
 
 A target equal to the slot in progress is refused when COMMIT is written,
-because that slot has already started with the old set. The armed bit stays
-clear, CFG_LATE is set and the active set is unchanged. The slot in progress
+because that slot has already started with the old set. The armed bit is
+cleared, so the refused write also cancels a commit armed before it. CFG_LATE
+is set and the active set is unchanged. The slot in progress
 is the sfn and slot of the latest uplink beat that started a slot. There is
 none after a core reset until the first uplink beat. Any other target is armed
 and is taken when its frame and slot come round, which for a slot that has
@@ -637,8 +672,8 @@ bit  name          set when
 6    CHILD_TO      a child's Gram timed out
 7    STALE         a stale child frame was dropped
 8    MERGE_TO      a child's partial timed out
-9    ZF_ILL        a ZF pivot was clamped
-10   MMSE_SING     an MMSE pivot was near singular
+9    ZF_ILL        a ZF pivot was clamped (root only)
+10   MMSE_SING     an MMSE pivot was near singular (root only)
 11   WEIGHT_SAT    a weight saturated
 12   GEN_MISM      a load found its generation overwritten
 13   LINK_CRC      a tree frame failed its CRC
@@ -655,6 +690,10 @@ bit  name          set when
 24   STALE_EPOCH   a tree port dropped a frame of another link
                    session
 ===  ============  ==============================================
+
+On a tree the pivots are formed at the root, so only the root raises ZF_ILL
+and MMSE_SING. The other chips carry ILL_COND and NEAR_SING in the flags of
+their REs (section 4.5) and leave both ERR bits clear.
 
 6.5 Counters
 ------------
@@ -700,9 +739,11 @@ downlink output (section 4.6). Each counts an antenna once an RE and stops at
 
 Every APB transfer ends with PREADY at most 10 ``pclk`` cycles plus 24 ``clk``
 cycles after its setup phase, pilot table accesses included, when the core is
-out of reset. The bound holds for the first transfer after either reset and
+out of reset. The bound holds for the first transfer after an APB reset and
 for a transfer that meets pilot traffic, because a pilot RE's table lookup
-delays a table access by one cycle at most.
+delays a table access by one cycle at most. The first transfer after a core
+reset waits until the bridge has seen the core down and up again, and takes
+up to 12 ``pclk`` cycles plus 24 ``clk`` cycles.
 
 6.7 Bundle timeout
 ------------------
@@ -737,9 +778,8 @@ BUNDLE_OK with up to 49 cycles of polling delay
 64-antenna chips the child's last bundle is ready after 5,719 cycles in the
 same test, which requires every bundle to become valid on every chip.
 
-A bundle whose weights never come, for example because a child missed its
-pilot symbol or a tree link was cut, still times out T cycles after its last
-pilot RE. Its data REs wait at the head of the input FIFO until then, and the
+A bundle whose weights never come, for example because a tree link was cut,
+still times out T cycles after its last pilot RE. Its data REs wait at the head of the input FIFO until then, and the
 REs that arrive once the FIFO is full are dropped with FIFO_OVF, so a stall can
 cost up to T cycles of input. Bundles of two or more PRBs do not queue, and
 where every bundle has two or more PRBs software can lower CFG_BTO to shorten
@@ -897,11 +937,35 @@ The two resets are independent.
 A core reset (``rst_n`` low) clears every core register, table, queue and tree
 port, including the active and shadow configuration, the schedule table and
 the pilot table contents' validity (the pilot table must be reloaded). While
-it is low and until its synchronizer releases, ``ul_in_tready`` is low, the
-outputs' valid signals are low, and every APB transfer completes with PSLVERR
-and reads zero. The first APB transfer and the first uplink beat in the cycle
-after the release are served normally, the APB transfer within the bound of
-section 6.6. ``dl_in_tready`` is also low during the reset, and it stays low
+it is low and until its synchronizer releases, ``ul_in_tready`` and the
+outputs' valid signals are low. The APB transfers that meet a core reset end
+as listed below, and a transfer answered with PSLVERR reads zero and has no
+effect, before or after the release.
+
+=======================================  ====================================
+setup phase of the transfer              outcome
+=======================================  ====================================
+before the fall of ``rst_n``, not yet    PSLVERR, or served before the fall
+answered
+while ``rst_n`` is low, and ``rst_n``    PSLVERR
+stays low three more ``pclk`` cycles
+while ``rst_n`` is low in a shorter      PSLVERR, or served after the
+reset, or after its rise and before      release (either is correct)
+the release
+in the cycle after the release or later  served normally
+=======================================  ====================================
+
+The first APB transfer and the first uplink beat in the cycle after the
+release are served normally, the APB transfer within the bound of section
+6.6. The bridge learns of a core reset only through ``pclk`` synchronizers,
+which is why a reset of less than three ``pclk`` cycles can pass a transfer
+by. The core keeps its side of the bridge down after every reset until the
+``pclk`` side has seen it down, so no reset is missed, however short, and a
+request from before the reset is never served after the release. The one
+exception is a second reset that starts before the bridge has seen the core
+up again, at most 3 ``pclk`` plus 3 ``clk`` cycles after the first release,
+and spans no ``pclk`` edge. It may go unseen, and a transfer that waits for
+the core is then served after it. ``dl_in_tready`` is also low during the reset, and it stays low
 after the release until software sets the DL enable bit of ROLE, which the
 reset clears (section 4.6). A downlink beat offered in the first cycle after
 that write is accepted normally. The reset forgets the newest pilot generation, so downlink REs give

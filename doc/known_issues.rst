@@ -18,23 +18,26 @@ The features below are not built or not yet shown at the top level.
 ==========================================  ==========================================
 feature                                     state
 ==========================================  ==========================================
-make pnr                                    eleven layouts finished on earlier
-                                            RTL with no negative slack and no
-                                            route DRC, seq whole at full size, a
-                                            complex MAC each of mac and gram, the
-                                            rounding stage of mac at 16_4_2, an
-                                            estimate component, a residual term
-                                            and a despread lane of che, an antenna
-                                            lane of dl, the framing stage of ing,
-                                            the detector frame packing of post and
-                                            one update of an inv elimination step.
-                                            No unit other than seq is laid out
-                                            whole, and the stages that are not are
-                                            listed in the README (README, Layout).
-                                            The RTL of seq, of the framing stage
-                                            of ing and of the inv update has
-                                            changed since their layouts, which
-                                            were not made again
+make pnr                                    eleven layouts finished with no
+                                            negative slack and no route DRC, seq
+                                            whole at full size, a complex MAC each
+                                            of mac and gram, the rounding stage of
+                                            mac at 16_4_2, an estimate component,
+                                            a residual term and a despread lane of
+                                            che, an antenna lane of dl, the
+                                            framing stage of ing, the detector
+                                            frame packing of post and one update
+                                            of an inv elimination step. No unit
+                                            other than seq is laid out whole, and
+                                            the stages that are not are listed in
+                                            the README (README, Layout). Only seq,
+                                            the framing stage of ing and the
+                                            complex MAC of mac were laid out with
+                                            this release's SDC. The other eight
+                                            were made with the SDC before it
+                                            (2,035.0 ps, the reset release of
+                                            post_pack untimed) and the inv update
+                                            on RTL that has changed since
 gate-level simulation of the whole netlist  nkr_top is synthesized whole, with each
                                             unit kept as a level of hierarchy, but no
                                             run holds every unit as gates. In
@@ -68,6 +71,9 @@ cover point ``c_ld_mismatch`` of wst      no top-level coverage run has a load
                                           case would need data queued past
                                           CFG_BTO after the next pilot (listed
                                           in ``dv/tests/known_failures.txt``)
+recovery and removal in synthesis         not timed by ``make synth``, because
+                                          the reset nets are not buffered before
+                                          placement. The layouts time them
 hold at the fast corner before repair     seq -6 ps at the ``irq`` output and
                                           link -6 ps at its ``tx_ctrl`` and
                                           ``tx_valid`` outputs against the -50 ps

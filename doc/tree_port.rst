@@ -116,9 +116,15 @@ only when the header is sent. The transmitter then finishes the CRC with one
 more beat step over the header. Replays send the stored payload with a fresh
 header in the same way. Staging adds up to 16 cycles per hop at the
 transmitter, and the receiver needs the whole frame to check it before it is
-used. With 49 cycles of wire a detector beat at line rate takes at most 98
+used. With 50 cycles of wire a detector beat at line rate takes at most 99
 cycles from client to client (section 12.6), against the 90 cycles a hop that
 the weight budget allows for 16-beat frames.
+
+The RTL file list also ships ``nkr_crc32``, which no module of ``nkr_top``
+instantiates. It computes the same CRC in reflected form (register bit i is
+bit 31 - i of the CRC, data bit i is beat bit 255 - i) as a reference for the
+unit test of the common modules. The link computes the CRC in its own pipeline
+(section 12.4).
 
 4 Link session
 ==============
@@ -294,10 +300,12 @@ NKR_LINK_DOWN_CYC      4096    link down
 =====================
 
 A port that receives no good unit for ``NKR_LINK_DOWN_CYC`` cycles outside
-QUIET, or that leaves UP because of a flush, reports link down. The status is
-live while the port is not in UP, and a sticky error bit with an interrupt
-enable records every entry. Link down changes nothing else, so the link comes
-back by itself once the partner answers.
+QUIET, or that leaves UP because of a flush, reports link down in the sticky
+LINK_DOWN error bit, which has an interrupt enable and records every entry.
+The STATUS bit of the port (interface datasheet, section 6.1) shows the port
+in UP. A silent port stays in UP, so its STATUS bit stays set, and the bit is
+clear only while the port is not in UP. Link down changes nothing else, so the
+link comes back by itself once the partner answers.
 
 A core reset of one end while the link is up runs as follows. The reset port
 goes through QUIET, LISTEN and SYNC and sends INIT with an epoch one above the
@@ -800,20 +808,20 @@ leaves stage 2.
 
 The credit loop of a channel starts when a frame is started and ends when the
 limit that returns its slot arrives. Its length for a full frame over a
-49-cycle hop is given in the following table.
+50-cycle hop is given in the following table.
 
 =============================================  ======
 Step                                           Cycles
 =============================================  ======
 transmit pipeline to the line                  4
-wire                                           49
+wire                                           50
 frame on the line                              15
 receive pipeline and decision                  5
 client reads the slot at one beat a cycle      15
 STATUS waits for a frame in the other          16
 direction
-transmit pipeline, wire and receive pipeline   58
-total                                          162
+transmit pipeline, wire and receive pipeline   59
+total                                          164
 =============================================  ======
 
 Detector frames of 15 payload beats at 0.8 client beats a cycle start every
@@ -827,7 +835,7 @@ inside the window of 16. The replay timer (512 cycles) and the quiet time
 ---------------------
 
 The unit testbench (``make test-link``) joins a parent and two children
-through a SerDes model with 49 cycles each way. Its figures for seed 1,
+through a SerDes model with 50 cycles each way. Its figures for seed 1,
 unless stated, are given in the following table.
 
 ==================================================  ==============
@@ -837,19 +845,19 @@ detector channel of each child, offered at 0.8      0.800 taken
 beats a cycle, both children at once
 credit stalls at that rate                          0
 line use at that rate (headers included)            85.3 %
-worst beat latency at that rate, client to client   98 cycles
-one beat on an idle link, client to client, VC0     66 cycles
-and VC1                                             and 72 cycles
-worst beat latency after one corrupted frame        233 cycles
-detector credits in use at most, of 16              8
+worst beat latency at that rate, client to client   99 cycles
+one beat on an idle link, client to client, VC0     67 cycles
+and VC1                                             and 73 cycles
+worst beat latency after one corrupted frame        234 cycles
+detector credits in use at most, of 16              9
 frames outstanding at most, of 16                   8
-link up after a core reset, seeds 1 to 3            1165 to 1270
-worst delivery after send or last error, random     690 cycles
+link up after a core reset, seeds 1 to 3            1158 to 1270
+worst delivery after send or last error, random     341 cycles
 traffic with backpressure, CRC errors and lost
 control beats, seeds 1 to 3
-packets cut by a flush at slow sinks and ended      1 to 2
+packets cut by a flush at slow sinks and ended      2
 with last, seeds 1 to 3
-longest stall of a downward stream while child 1    342 to 362
+longest stall of a downward stream while child 1    371 to 411
 is held in reset for 8,000 cycles, seeds 1 to 3     cycles
 ==================================================  ==============
 

@@ -23,7 +23,7 @@ nkr_tb_harness           core clock of 491.52 MHz, APB clock (one of three
                          unrelated periods chosen by the seed), one, two or
                          four chips joined by SerDes link models in a tree of
                          depth two
-nkr_tb_serdes            tree link with a fixed hop delay (49 cycles by
+nkr_tb_serdes            tree link with a fixed hop delay (50 cycles by
                          default) and optional bit errors
 nkr_chip_if              every port of one chip and a cycle counter
 nkr_apb_driver           APB3 transfers, each checked against the transfer
@@ -440,10 +440,27 @@ cover_dn_stall      the down line to chip 1 cut during inverse traffic, then a
                     deadlocked the root's inverter and is now fixed
 tree_reset_recover  a root reset halfway through a pilot of 24 one-PRB bundles
                     while the children take the rest, the children's Gram that
-                    reaches the rejoined root held until its first bundle of
-                    the next slot and then dropped as stale, that slot exact
-                    with every bundle valid and none bad on every chip
-                    (a16_l4_c4)
+                    reaches the rejoined root dropped as stale, the next slot
+                    exact with every bundle valid and none bad on every chip
+                    (a16_l8_c4)
+tree_child_miss     two chips, a child that misses a pilot of 74 one-PRB
+                    bundles (odd seeds) or is reset 100 cycles into it (even
+                    seeds), each bundle counted bad by CFG_CTO plus the one-PRB
+                    ready time of the interface datasheet (section 6.8), every
+                    data RE of the slot zeros with INVALID alone, nothing
+                    dropped, the next slot valid and exact (a16_l4_c2, and
+                    a64_l16_c2 in the accept suite)
+tree_reset_drain    two 64-antenna chips, a root reset 100 cycles into a pilot
+                    of 74 one-PRB bundles, the root set up again, the next
+                    pilot three symbol periods later valid on both chips and
+                    every RE exact (a64_l16_c2)
+apb_core_reset      core resets of 1, 3, 10 and 40 cycles falling at every
+                    point of an APB write and read of IRQ_EN, on a 0.25 ns
+                    grid and either side of every clk and pclk edge, the
+                    transfer's answer against the table of the interface
+                    datasheet (section 7), its effect after the release, and
+                    the first access after the release (a16_l4_c1, the three
+                    pclk choices)
 cover_inv_cut       a root reset right after a link frame that carries body
                     beats of the last bundle's inverse packet and does not end
                     it, so that every child cuts that packet after a body beat
@@ -1181,6 +1198,8 @@ tree_drop/a16_l4_c2/2                 tree_drop/a16_l4_c2/1
 tree_quad/a16_l4_c4/1, /2             tree_quad/a16_l8_c4/1 (four chips at eight layers)
 tree_quad/a16_l8_c4/2                 tree_quad/a16_l8_c4/1
 tree_reset_recover/a16_l4_c4/1        tree_reset_recover/a16_l8_c4/1
+tree_child_miss/a64_l16_c2/1, /2      tree_child_miss/a16_l4_c2/1, /2 (the same cases at four
+                                      layers)
 tree_order/a16_l4_c4/1, /2            tree_order/a16_l4_c2/1 (both orders of two chips)
 tree_order/a16_l4_c2/2                tree_order/a16_l4_c2/1
 tree_drop_data/a16_l4_c2/2            tree_drop_data/a16_l4_c2/1
@@ -1321,10 +1340,12 @@ the longest ready time of a legal one-chip configuration is 9,238 cycles
 through its child, and pins the generation with a downlink symbol so that
 pilot B does not free it.
 
-Each unit and kind below its floor is listed in
-``dv/tests/known_failures.txt`` as ``coverage:<unit>:<kind>`` and reported as
-XFAIL, so that CI runs the target, while an unlisted shortfall fails it. No
-waiver is taken for any of them.
+A unit below its line or branch floor is listed in
+``dv/tests/known_failures.txt`` as ``coverage:<unit>:<kind>``, and a cover
+point that no run reaches as ``coverage:<unit>:cover:<point>``. Each is
+reported as XFAIL, so that CI runs the target, while an unlisted shortfall,
+a malformed line or a point name that matches no point fails it. The only
+such line is wst's ``c_ld_mismatch`` (known issues, section 3).
 
 7.3 Formal proofs
 -----------------

@@ -197,18 +197,24 @@ run gave +380 ps, in 4 min and 1.1 GB against 23 min and 7.4 GB. Models
 made at the driving cell of the SDC alone gave +435 ps, because one
 unbuffered register drives every complex MAC with a 497 ps slew.
 
-The figures below are those of `make synth-<unit>` on this release, with
-the SDC of the same commit. The RTL column gives the commit whose RTL of that
-unit was run. The cells and area of a unit with kept modules count every
-copy.
+The figures below are those of `make synth-<unit>`. The RTL column gives
+the commit whose RTL of that unit was run. The rows of seq and gram were made
+with this release's SDC, which times the clock at 2,034.5 ps, pclk at
+350 MHz and every path between the two clocks within one clk period. The
+other rows were made with the SDC before it, which timed 2,035.0 ps and
+declared the clocks asynchronous, and were not made again, so each of their
+setup figures would be 0.5 ps lower on the same netlist. The cells and area
+of a unit with kept modules count every copy. Synthesis times data pins only
+and leaves recovery and removal out, because the reset nets are not buffered
+before placement; the layouts time them (below).
 
 | unit | cells | area, um^2 | setup WC, ps | hold BC, ps | wall time | peak memory | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| seq | 24,532 | 3,356 | +599 | -6 at the `irq` output (register to register +31) | 1 min | 0.5 GB | 6bccd40 |
+| seq | 24,606 | 3,363 | +615 | -6 at the `irq` output (register to register +31) | 3 min | 0.5 GB | a52efb3 |
 | ing | 110,354 | 17,208 | +373 | -2 at a register file's write data | 7 min | 0.8 GB | 6bccd40 |
 | che | 1,206,995 | 185,666 | +124 | -22 at the pilot table's write data (register to register -2) | 43 min | 2.3 GB | 6bccd40 |
 | wst | 144,367 | 264,945 | +198 | +8 | 22 min | 1.2 GB | 6bccd40 |
-| gram | 1,493,662 | 191,557 | +200 | +2 | 8 min | 1.1 GB | 6bccd40 |
+| gram | 1,526,527 | 194,603 | +51 | +2 | 13 min | 1.1 GB | 88985d9 |
 | inv | 1,976,033 | 247,052 | +36 | -2 | 33 min | 2.3 GB | 49cdfb6 |
 | wgen | 143,612 | 40,852 | +135 | -2 | 16 min | 1.2 GB | 6bccd40 |
 | mac | 3,364,580 | 427,242 | +243 | -2 | 47 min | 5.0 GB | 6a8725a |
@@ -216,7 +222,10 @@ copy.
 | link | 160,087 | 50,402 | +439 | -6 at the registered `tx_ctrl` and `tx_valid` outputs of its three ports (-2 at a register file's write data) | 14 min | 1.1 GB | f75a86b |
 | dl | 420,329 | 56,519 | +360 | -2 | 11 min | 1.1 GB | 6bccd40 |
 
-Every unit meets setup at WC. The wall times are those of a machine loaded
+Every unit meets setup at WC. The worst path of gram runs from
+`gram_first_s3` to the 1,880 shadow registers of its accumulator front, which
+the merge change of this release does not touch.
+The wall times are those of a machine loaded
 two to six times over its cores. The area includes the RAM macros, of which
 wst holds 153 and link 96. The RTL of mac at 6a8725a and of every unit at
 6bccd40 is that of this release, and inv's RTL changed last at 49cdfb6.
@@ -353,29 +362,36 @@ was stopped at 2.2 GB to keep memory for the layouts.
 | post, merge (post_merge) | 15,534 | | not laid out |
 | post, unpacking (post_unpack) | 3,210 | | not laid out |
 
-Eleven layouts reached the finish stage on this release: one complex MAC
-of mac on the RTL of f75a86b, one estimate component, one residual term and
-one despread lane of che on the RTL of 3681c88, seq whole at full size on
-the RTL of 4c09dca, and one complex MAC of gram, one antenna lane of dl,
-the framing stage of ing, the detector frame packing of post, one update
-of an elimination step of inv and the rounding stage of mac on the RTL of
-8cd8eb0. Their figures are given below, as `syn/pnr_row.py` wrote them.
-The slack is that of the routed and extracted design with
-propagated clocks, the worst over both clocks where the unit has two.
+Eleven layouts reached the finish stage on this release. Three of them were
+made with this release's SDC (2,034.5 ps clock, pclk at 350 MHz, the paths
+between the clocks bounded, and rst_n timed for recovery and removal): seq
+whole at full size on the RTL of a52efb3, and the framing stage of ing,
+which has rst_n, and one complex MAC of mac, which has none, on the RTL of
+9a9350f, whose ing and mac are those of this release. The other eight were made with the SDC before it
+(2,035.0 ps, rst_n a false path) and not made again: one estimate
+component, one residual term and one despread lane of che on the RTL of
+3681c88, and one complex MAC of gram, one antenna lane of dl, the detector
+frame packing of post, one update of an elimination step of inv and the
+rounding stage of mac on the RTL of 8cd8eb0. Of these only post_pack has
+rst_n, so its reset release is untimed. Their figures are given below, as
+`syn/pnr_row.py` wrote them. The slack is that of the routed and extracted
+design with propagated clocks, the worst over both clocks where the unit has
+two, and for the three new layouts it includes the recovery and removal
+checks of rst_n.
 
 | unit | build | cells | area, um^2 | utilization | setup slack WC / BC, ps | hold slack WC / BC, ps | route DRC | unrouted nets | wall time | peak memory | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mac_cmac | 64_16_273 | 10,155 | 1,184 | 41 % | +509.5 / +1236.3 | +56.3 / +25.2 | 0 | 0 | 28 min | 3.2 GB | `make pnr PNR_UNIT=mac_cmac PNR_BUILD=64_16_273` |
+| mac_cmac | 64_16_273 | 10,137 | 1,182 | 41 % | +380.2 / +1180.7 | +74.9 / +44.1 | 0 | 0 | 27 min | 3.5 GB | `make pnr PNR_UNIT=mac_cmac PNR_BUILD=64_16_273` |
 | che_est_comp | 64_16_273 | 5,516 | 647 | 41 % | +669.2 / +1331.1 | +18.5 / +14.4 | 0 | 0 | 13 min | 2.1 GB | `make pnr PNR_UNIT=che_est_comp PNR_BUILD=64_16_273` |
 | che_resid_scale | 64_16_273 | 8,937 | 1,076 | 41 % | +634.5 / +1312.8 | +39.4 / +14.3 | 0 | 0 | 21 min | 2.9 GB | `make pnr PNR_UNIT=che_resid_scale PNR_BUILD=64_16_273` |
 | che_dsp_lane | 64_16_273 | 8,188 | 975 | 41 % | +403.4 / +1202.7 | +27.3 / +8.6 | 0 | 0 | 18 min | 3.2 GB | `make pnr PNR_UNIT=che_dsp_lane PNR_BUILD=64_16_273` |
 | gram_cmac | 64_16_273 | 11,157 | 1,314 | 41 % | +345.7 / +1087.1 | +35.8 / +17.5 | 0 | 0 | 22 min | 3.4 GB | `make pnr PNR_UNIT=gram_cmac PNR_BUILD=64_16_273` |
 | dl_lane | 64_16_273 | 19,099 | 2,244 | 41 % | +335.2 / +1239.8 | +63.4 / +31.4 | 0 | 0 | 29 min | 5.3 GB | `make pnr PNR_UNIT=dl_lane PNR_BUILD=64_16_273` |
-| ing_frame | 64_16_273 | 7,404 | 1,011 | 47 % | +638.0 / +853.0 | +20.6 / +24.5 | 0 | 0 | 18 min | 2.8 GB | `make pnr PNR_UNIT=ing_frame PNR_BUILD=64_16_273` |
+| ing_frame | 64_16_273 | 8,917 | 1,132 | 48 % | +708.6 / +963.2 | +20.1 / +16.5 | 0 | 0 | 42 min | 3.2 GB | `make pnr PNR_UNIT=ing_frame PNR_BUILD=64_16_273` |
 | post_pack | 64_16_273 | 26,386 | 3,460 | 42 % | +45.6 / +476.8 | +104.3 / +37.8 | 0 | 0 | 56 min | 7.6 GB | `make pnr PNR_UNIT=post_pack PNR_BUILD=64_16_273` |
 | inv_upd | 64_16_273 | 22,751 | 2,674 | 41 % | +192.8 / +1149.9 | +58.0 / +24.0 | 0 | 0 | 47 min | 6.1 GB | `make pnr PNR_UNIT=inv_upd PNR_BUILD=64_16_273` |
 | mac_round | 16_4_2 | 10,942 | 1,217 | 41 % | +990.5 / +1447.0 | +37.7 / +18.1 | 0 | 0 | 19 min | 6.0 GB | `make pnr PNR_UNIT=mac_round PNR_BUILD=16_4_2` |
-| seq | 64_16_273 | 34,187 | 4,035 | 47 % | +141.8 / +505.0 | +65.7 / +5.0 | 0 | 0 | 82 min | 8.8 GB | `make pnr PNR_UNIT=seq PNR_BUILD=64_16_273` |
+| seq | 64_16_273 | 30,003 | 3,704 | 44 % | +540.8 / +798.6 | +27.1 / +4.4 | 0 | 0 | 64 min | 8.5 GB | `make pnr PNR_UNIT=seq PNR_BUILD=64_16_273 PNR_CORES=3` |
 
 In the layout of mac_cmac the clock tree stage met setup by +523 ps and hold
 by 0.7 ps, and the hold repair and routing that followed left 25.2 ps of
@@ -408,18 +424,22 @@ seq is the only unit with the APB clock. `syn/pnr_corners.tcl` reports the
 worst slack of each clock at each corner beside the worst of all, and stops
 if a clock has no timed path. The corner report of seq is given below.
 
-| clock | setup WC, ps | setup BC, ps | hold WC, ps | hold BC, ps |
-| --- | --- | --- | --- | --- |
-| clk | +141.8 | +505.0 | +67.5 | +30.5 |
-| pclk | +1789.1 | +1905.2 | +65.7 | +5.0 |
+| check | WC, ps | BC, ps |
+| --- | --- | --- |
+| setup, clk | +540.8 | +798.6 |
+| setup, pclk | +1426.1 | +1583.2 |
+| hold, clk | +27.1 | +16.6 |
+| hold, pclk | +68.4 | +4.4 |
+| recovery of rst_n | +1124.8 | +1503.7 |
+| removal of rst_n | +27.1 | +16.6 |
 
-The layout of seq was run with two routing threads
-(`make pnr PNR_UNIT=seq PNR_BUILD=64_16_273 PNR_CORES=2`) on a machine
-loaded about twice over its cores. Its clock tree stage found 2,788
-endpoints with hold violations and inserted 4,036 hold buffers, and the
-cell count grew from 29,716 after placement to 34,187 in that stage.
-Detailed routing peaked at 8.8 GB. The last finished layout of seq before this one
-was on an older RTL (24,333 cells, +118 ps setup, +2.9 ps hold).
+The layout of seq was run with three routing threads on a machine loaded
+about once over its cores. Its clock tree stage found 4 endpoints with hold
+violations and inserted one hold buffer, where the layout before the
+unit-port delays followed the clock tree had needed 4,036. Detailed routing
+peaked at 8.5 GB. The paths between the clocks are timed against their
+one-period bound at both corners within the pclk and clk rows. The hold
+slack of pclk at BC, +4.4 ps, is thin.
 
 One complex MAC of gram (gram_cmac, one of the 120 off-diagonal entries of
 the 16-layer Gram array) was laid out on the RTL of 8cd8eb0 with two
@@ -442,12 +462,14 @@ beats of an RE, so its 150 ps register budget is optimistic (Known Issues).
 
 The framing stage of ing (ing_frame) was laid out at full size on the RTL
 of 8cd8eb0 as the second attempt at ing, after the gain alignment had
-stopped in the clock tree stage (below). Its inputs are the chip's uplink
-stream ports and `seq_sched_class`, so they carry the chip and shared
-budgets of `syn/nkr.sdc`. The clock tree stage found 333 endpoints with
-hold violations at the input registers, whose chip budget has a minimum
-delay of 100 ps against the insertion delay of the tree, and inserted 333
-hold buffers. The worst setup path at WC runs from
+stopped in the clock tree stage (below), and laid out again on the RTL of
+9a9350f with this release's SDC. Its inputs are the chip's uplink stream ports and
+`seq_sched_class`, so they carry the chip and shared budgets of
+`syn/nkr.sdc`. The clock tree stage found 337 endpoints with hold violations
+at the input registers, whose chip budget has a minimum delay of 100 ps
+against the insertion delay of the tree, and inserted 337 hold buffers. The
+removal check of rst_n has +20.3 ps at WC and +16.5 ps at BC, where it is
+the worst hold of the layout, and its recovery check +1549.7 ps at WC. The worst setup path at WC runs from
 `seq_sched_class`, with its half-period budget, to the pilot generation
 register. The power meter, the input FIFO and the gain alignment of ing
 are not laid out.
