@@ -401,8 +401,15 @@ energy, degrees of freedom), followed by ``NKR_GB_BEATS`` body beats of five
 
 The merge buffer holds four bundles, one entry for each generation and
 bundle. The local sum and each enabled child's frame join the entry of their
-bundle or open a free one, and the entry's child timer (``cfg_child_timeout``)
-starts when it opens. Entries leave oldest first. An entry starts to leave as
+bundle or open a free one. The entry opens with what is left of its first
+source's ``cfg_child_timeout`` since the bundle's first arrival, and a later
+source lowers the timer to its own figure if that is lower. Each child's
+waiting tag has its own figure, which runs down only in cycles in which every
+entry is held and the oldest one waits for a source that is not on its way.
+A local bundle's time starts at its arrival from che, or when gram's reader
+would have been free had no entry been held, whichever is later, on a queue
+clock that stops only while the head of the queue waits for the output, so
+the time behind gram's own reads is not charged. Entries leave oldest first. An entry starts to leave as
 soon as the local sum is in and the tag beat of every enabled child has
 arrived, and it then sends each body beat once every included child has
 written that beat, so a middle chip passes a child's Gram upward at the pace
@@ -428,12 +435,12 @@ frame whose bundle is not newer than the last one sent is stale and is
 dropped, raising and counting STALE. The included sums are added modulo
 2^44.
 
-After a core reset the merge takes no child tag until a bundle has come from
-che, and it keeps that bundle's generation. Until the first merged bundle is
-sent, a child tag of an older generation is dropped as stale in the same way.
-Without this a child's Gram of the slot before a reset would open an entry
-that no local sum joins, and that entry would hold the in-order output until
-its timer ran out, past the bundle timeout of the next slot. After the first
+After a core reset the merge drops every child tag as stale until a bundle
+has come from che, and it keeps that bundle's generation. Until the first
+merged bundle is sent, a child tag of an older generation is dropped as stale
+in the same way. Without this a child's Gram of the slot before a reset would
+open an entry that no local sum joins, and that entry would hold the in-order
+output until its timer ran out, past the bundle timeout of the next slot. After the first
 bundle is sent, the last one sent decides alone, so the frame number's wrap
 never meets the kept generation.
 
@@ -940,14 +947,13 @@ beat is taken.
 ==========
 
 The budget below closes the 2 us (983 cycles) weight deadline for a four-chip
-tree of depth two with 49 cycles per hop on error-free links. Cycles count
+tree of depth two with 50 cycles per hop on error-free links. Cycles count
 from the last beat of the bundle's last pilot RE. The measured column is the
-deepest leaf (chip 3) of build a64_l16_c4 in tree_quad_full, seed 1, run with
-``NKR_RUN_ARGS="+bto=4096 +wready_trace" make test-tree_quad_full`` so that no
-bundle times out, and read from the WREADY trace lines of the run log by
-``dv/bin/wready_steps``. It is
-taken for a bundle with the worst exact weight-ready time of the first slot
-(bundle 83). The bound monitor ``nkr_wready_mon`` stamps each step at the unit
+deepest leaf (chip 3) of build a64_l16_c4 in tree_quad_full, seed 1, run at
+CFG_BTO 983 with ``NKR_RUN_ARGS=+wready_trace make test-tree_quad_full``, in
+which no bundle timed out, and read from the WREADY trace lines of the run
+log by ``dv/bin/wready_steps``. It is taken for the bundle with the worst
+exact weight-ready time of both slots (bundle 120 of the second). The bound monitor ``nkr_wready_mon`` stamps each step at the unit
 ports: che_done at the leaf, the tag beat of the leaf's Gram frame leaving
 gram, the last beat of the merged Gram frame entering inv at the root, the
 last beat of the inverse frame leaving inv, the last beat of that frame
@@ -959,26 +965,21 @@ each step.
 step                                               budget  measured
 =================================================  ======  ========
 che estimate final, first row written              40      65
-gram 64 rows and pipeline                          80      87
-two hops up, frames verified and merged            180     269
+gram 64 rows and pipeline                          80      83
+two hops up, frames verified and merged            180     275
 inv latency                                        300     270
-two hops down, inverse frames                      150     190
-wgen D load, 64 rows, rounding and write back      100     79
-total                                              850     960
+two hops down, inverse frames                      150     194
+wgen D load, 64 rows, rounding and write back      100     78
+total                                              850     965
 =================================================  ======  ========
 
-The inv row is the worst latency of ``make test-inv`` at 16 layers, from
-the last Gram beat to the last inverse beat. It holds two cycles that were
-added for setup at full size, one register between the capture FIFO and the
-row maxima and one split multiply at the entry of the row fields, and was
-268 cycles before them. The other rows are those of the tree_quad_full run
-of the RTL before that change. The total is that of ``make accept``
-(tree_quad_full) on commit d74bf7f, whose deepest leaf was ready within 960
-cycles, so it meets the deadline by 23 cycles. The hops up take 89
-cycles more than planned. Each hop up adds about 100 cycles from tag beat to
-tag beat, 49 of them on the line, and the merged frame of 56 beats takes 71
-cycles to enter inv at the root. Each hop down adds about 95 cycles. inv and
-wgen are faster than planned.
+The figures are those of ``make accept`` (tree_quad_full) on commit 03b7d5a,
+whose deepest leaf was ready within 965 cycles over all 272 bundles, so it
+meets the deadline by 18 cycles. The hops up take 95 cycles more than
+planned. Each hop up adds about 100 cycles from tag beat to tag beat, 50 of
+them on the line, and the merged frame of 56 beats takes about 70 cycles to
+enter inv at the root. Each hop down adds about 97 cycles. inv and wgen are
+faster than planned.
 
 The budget ends at the metadata write that marks the bundle valid, which the
 register on the store's read data and metadata in wgen does not touch. That

@@ -352,12 +352,13 @@ differs from the root's makes the bundle incomplete.
 Every chip waits for each enabled child's Gram frame of a bundle for up to
 CFG_CTO cycles from the first arrival of that bundle, local or child, and then
 sends the bundle on with INCOMPLETE and raises CHILD_TO. A local bundle
-arrives when che has finished it, and a child's frame when its tag reaches
-the chip. The cycles that an arrival waits for one of gram's four merge
-entries, while each entry holds a bundle that waits for a source not on its
-way, count against its CFG_CTO. The time that it spends behind gram's reads
-of earlier bundles does not count, because the children's frames of the
-bundle are as late. A bundle whose CFG_CTO has run out by the time it gets
+arrives when che has finished it, or when gram could have started to read it
+had no merge entry been held, whichever is later, and a child's frame when
+its tag reaches the chip. The cycles that an arrival then waits for one of
+gram's four merge entries, while each entry holds a bundle that waits for a
+source not on its way, count against its CFG_CTO. The time that it spends
+behind gram's reads of earlier bundles or its output does not count, because
+the children's frames of the bundle are as late. A bundle whose CFG_CTO has run out by the time it gets
 an entry is closed as soon as its local sum is in, so the bundles of a pilot
 that a child missed close one after another at the pace of gram and inv.
 The last of 74 one-PRB bundles closed 5,417 cycles after the pilot's last

@@ -224,6 +224,38 @@ are not fixed in this release.
   explain it, and its cause is not known. The downlink model binds a pilot at
   its last RE, so a test must keep its downlink symbols 16 cycles or more
   (``s + 16`` on a skewed tree) behind a pilot.
+* The bundles of a pilot that a child missed close at the pace of gram and
+  inv once their CFG_CTO has run out, not each exactly CFG_CTO after its own
+  arrival. The last of 74 one-PRB bundles closed 5,417 cycles after the
+  pilot's last beat on two 64-antenna chips, 1,321 cycles past CFG_CTO
+  (``tree_child_miss``, a64_l16_c2). Only the cycles that an arrival waits
+  for a merge entry held by a bundle that waits for a source not on its way
+  count against its timeout, so a bundle delayed in another way waits for
+  its children longer than CFG_CTO from its arrival.
+* A child or local tag that arrives in the very cycle in which the timed-out
+  entry of its bundle starts to leave opens a second entry for the same
+  bundle, which is sent later, out of order, and dropped as stale by the
+  parent, where the tag should be dropped as stale at once. This was found by
+  reading the merge and predates this release. No test reaches it.
+* gram's bundle queue registers its ready flag, so a che_done in the first
+  cycle after a core reset would be lost with FIFO_OVF. che cannot finish a
+  bundle that early, so no legal input reaches it (gram unit test only).
+* After a core reset a chip drops every child Gram frame that arrives before
+  its own first bundle. A child that takes its input earlier than its parent,
+  outside the skew rule, can lose its frames of the first pilot after the
+  parent's reset in this way. The frames that a child queued while its parent
+  was in reset still reach the parent after the port is up, one frame in
+  ``NKR_GB_BEATS + 1`` cycles or more, so a pilot that starts before they are
+  through can time out bundles with CHILD_TO (interface datasheet, section
+  5.1). ``tree_reset_drain`` starts the next pilot long after.
+* A second core reset that starts within 3 pclk plus 3 clk cycles of the
+  release of the first, before the APB bridge has seen the core up again,
+  and spans no pclk edge can go unseen by the bridge, and a transfer that
+  waits for the core is then served after it (interface datasheet, section
+  7). No test applies two resets that close together.
+* The APB tests sweep every ordering of the rst_n edge against the clk and
+  pclk edges, but a simulator never leaves a synchronizer flop metastable,
+  and the handshake of the bridge has no formal proof or protocol model.
 * The MMSE near-singularity flag cannot be raised when K = 12 P, because the
   noise then has no degrees of freedom and sigma^2 falls to the floor.
 * Every cover point is reached and every unit meets the line and branch

@@ -54,7 +54,7 @@ The state of each part is given below. What does not yet work is listed in
 | --- | --- |
 | ing, che, wst, gram, inv, wgen, mac, post, seq, link, dl | built, unit tests pass (`make test`) |
 | one-chip uplink | every top-level test passes bit for bit against the model, at one RE every four cycles |
-| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot and a core reset of a child or of the root, a child whose downward line stalls across the next pilot and a child that takes its input up to the datasheet's skew behind the root, after which the next slot has every bundle valid on every chip; four 64-antenna chips have every bundle valid at CFG_BTO 983 and their weights within 960 cycles of the 983-cycle deadline, timed exactly |
+| tree of two and four chips | trees of two and four chips of 16, 32 and 64 antennas and a two-chip 128-antenna tree match the model bit for bit, also under CRC errors, a cut Gram packet, frames of an old link session, a child that misses a pilot of 74 one-PRB bundles and a core reset of a child or of the root in mid-pilot, a child whose downward line stalls across the next pilot and a child that takes its input up to the datasheet's skew behind the root, after which the next slot has every bundle valid on every chip; four 64-antenna chips with 50-cycle (101.7 ns) hops have every bundle valid at CFG_BTO 983 and their weights within 965 cycles of the 983-cycle deadline, timed exactly |
 | downlink | every beat matches the downlink model on one chip and on trees of two and four chips, at one RE every four cycles with the array free |
 
 ## Documents
@@ -131,14 +131,14 @@ requirements.
 | the same at 100 PRBs a point | -54.0 dB, 0.034 dB | below -45 dB, 0.2 dB | `make accept` (accuracy_full) |
 | two 16-antenna chips, weights ready and RE latency | 414 cycles (842 ns), 164 cycles (334 ns) | 2 us, 2.5 us | `make test-tree_pair` |
 | four 16-antenna chips in a tree of depth two, weights ready, RE latency | 516 cycles (1.05 us) timed exactly, 280 cycles (570 ns) | 2 us, 2.5 us | `make test-tree_quad` |
-| four 64-antenna chips over 273 PRBs, two slots at CFG_BTO 983, weights ready per chip timed at the store's valid write (root, middle, middle, deepest leaf), RE latency | 768, 866, 868 and 960 cycles (1.95 us on the deepest leaf) over all 272 bundles, every bundle valid, 304 cycles (618 ns), all 72,072 outputs bit-exact | 2 us, 2.5 us | `make accept` (tree_quad_full, on d74bf7f) |
+| four 64-antenna chips over 273 PRBs, two slots at CFG_BTO 983, weights ready per chip timed at the store's valid write (root, middle, middle, deepest leaf), RE latency | 772, 870, 872 and 965 cycles (1.96 us on the deepest leaf) over all 272 bundles with 50-cycle hops, every bundle valid, 306 cycles (623 ns), all 72,072 outputs bit-exact | 2 us, 2.5 us | `make accept` (tree_quad_full, on 03b7d5a) |
 | four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 714 cycles (1.45 us), 506 cycles (1.03 us), outputs bit-exact | reported | `make test-tree_crc` |
-| sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, all 27 points | worst error -58.7 dB, SINR error 0.019 dB, weights 951 cycles timed exactly at a64_l16_c4 (other points by a poll, up to 894), latency 64 cycles on one chip, 185 on two and 304 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
+| sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, all 27 points | worst error -58.7 dB, SINR error 0.019 dB, weights 959 cycles timed exactly at a64_l16_c4 with 50-cycle hops (other points by a poll with 49-cycle hops, up to 894), latency 64 cycles on one chip, 185 on two and 306 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
 | 136 one-PRB bundles at the reset value of CFG_BTO (32,768 cycles), last bundle ready | 5,575 cycles on a 64-antenna chip, 9,238 on a 128-antenna chip, 5,719 on two 64-antenna chips, every bundle valid and every RE exact | every bundle valid | `make accept` (bundles_1prb_full, on bdc4418 and on f75a86b) |
 | one-PRB bundles with a data symbol right after the pilot, at the largest PRB count of the rule of the interface datasheet (section 6.8) | 10 PRBs at CFG_BTO 983 on a 64-antenna chip (ready within 561 to 858 cycles), 97 PRBs at CFG_BTO 16,384 on a 128-antenna chip (758 to 6,738 cycles), every bundle valid and every RE exact | every bundle valid inside the rule | `make test-bundles_1prb_inside` |
 | two 64-antenna chips against one 128-antenna chip | equal digests of every output bit, both bit-exact to the model | bit identity | `make test-tree_identity` |
 | MMSE near-singularity at the reset threshold 64.0 sigma^2, identical-user bundles flagged and use case 1 bundles flagged falsely | 9,840 of 9,840 and 0 of 9,864 | every identical-user bundle | `nkr_model_check mmth` (doc/verification.rst, section 3) |
-| tree port, detector frames at five REs a 16-beat frame over a 49-cycle hop | 0.800 beats a cycle taken, no credit stall | line rate | `make test-link` |
+| tree port, detector frames at five REs a 16-beat frame over a 50-cycle hop | 0.800 beats a cycle taken, no credit stall | line rate | `make test-link` |
 | tree port, latency added by one corrupted frame | about 135 cycles | reported | `make test-link` |
 | inv, bundle accept interval and latency at 16 layers | 78 and 270 cycles | 80 and 300 cycles | `make test-inv` |
 | downlink throughput with the array free, 64 antennas | 4.00 cycles an RE | 4 cycles | `make test-dl` |
@@ -147,17 +147,18 @@ requirements.
 | the same, ten conditions over 273 PRBs | -44.1 dB | below -40 dB | `make accept` (dl_leakage_full) |
 | the same on two and four 16-antenna chips | -62.0 dB, -61.4 dB | below -40 dB | `make test-tree_dl_leakage` |
 | use case 2 on four 64-antenna chips, ten conditions over 273 PRBs | -52.5 dB | below -40 dB | `make accept` (tree_dl_leakage_full) |
-| longest APB transfer out of reset | 66.6 ns | 10 pclk + 24 clk | `make accept` (uc1_full) |
+| longest APB transfer with the core out of reset | 110.1 ns at a 100 MHz pclk | 10 pclk + 24 clk (148.8 ns) | `make test-resets` |
 | complex 18x18 MAC, four-multiply stage, slow corner | 1,412 ps | 2,035 ps | `make synth-probe` |
 
 The accept runs accuracy_full, reconfig_full, dl_leakage_full and
 tree_dl_leakage_full were run on the previous release's RTL and not again.
-tree_quad_full was run to its end on commit d74bf7f, which holds the
-inverter, mac, wgen and weight-store changes of this release. bundles_1prb_full was run on f75a86b and again on bdc4418,
-with the same figures and output digests. The
-a64_l16_c4 point of tree_sweep was run before the replicated arithmetic was
-moved into modules of its own, and uc1_full was not run to its end on this
-release. Weight-ready times are taken by a bound monitor at the metadata
+tree_quad_full was run to its end on commit 03b7d5a, this release's RTL with
+50-cycle hops, and gave the output digest of the earlier run with 49-cycle
+hops. bundles_1prb_full was run on f75a86b and again on bdc4418, with the
+same figures and output digests. The a64_l16_c4 point of tree_sweep was run
+again with 50-cycle hops on the RTL of 9a9350f, before the gram change of
+this release (weights within 767, 865, 864 and 959 cycles, latency 306
+cycles), and uc1_full was not run to its end on this release. Weight-ready times are taken by a bound monitor at the metadata
 write that marks a bundle valid. The poll of BUNDLE_OK is kept as a
 cross-check and reads 30 to 40 cycles later.
 
