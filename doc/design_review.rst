@@ -68,7 +68,7 @@ The findings and their resolutions are listed below.
      - che unit test with 136 back-to-back 1-PRB bundles, wst arbitration
        test; make test-bundles_1prb (136 one-PRB bundles at K = 12).
    * - R-05
-     - Two 32-bit adds in one stage take 2.2 ns against the 2.035 ns period,
+     - Two 32-bit adds in one stage take 2.2 ns against the 2.0345 ns period,
        and the real adds are 38 to 44 bits wide.
      - high
      - One carry-propagate add a stage, carry-save inside trees, and an early

@@ -71,6 +71,19 @@ cover point ``c_ld_mismatch`` of wst      no top-level coverage run has a load
                                           case would need data queued past
                                           CFG_BTO after the next pilot (listed
                                           in ``dv/tests/known_failures.txt``)
+``.ci/run`` on two cores                  misses the 90-minute limit. Under
+                                          ``taskset -c 0,1`` with an empty HOME,
+                                          the run of commit ab4fe0f had given 79
+                                          of its 168 test, mutant and proof
+                                          results after 90 minutes, all passing.
+                                          On eight cores it took 38 min 47 s
+                                          and 261 CPU minutes, against 120 for
+                                          the previous release. The new tests
+                                          add about 18 CPU minutes and the smoke
+                                          run of a64_l16_c1 takes 32 s of CPU
+                                          against 27 s on 9a9350f, but the cause
+                                          of the rest was not found, and no run
+                                          was moved out of CI
 recovery and removal in synthesis         not timed by ``make synth``, because
                                           the reset nets are not buffered before
                                           placement. The layouts time them

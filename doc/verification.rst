@@ -818,16 +818,17 @@ test              build        runs    RE         weight      result
                                passed  latency,   ready,
                                        cycles     cycles
 ================  ===========  ======  =========  ==========  =================
-tree_pair         a16_l4_c2    2 of 2  164        413         exact
+tree_pair         a16_l4_c2    2 of 2  165        365         exact
 tree_pair         a64_l16_c2   2 of 2  185        837         exact
 tree_identity     a64_l16_c2   1 of 1  185        837         same digest as
                                                               one chip
 tree_identity     a128_l16_c1  1 of 1  88         741         exact
 tree_order        a16_l4_c2    2 of 2  164        414         exact
 tree_order        a16_l4_c4    2 of 2  280        583         exact
-tree_quad         a16_l4_c4    2 of 2  280        516         exact
-tree_crc          a16_l4_c2    2 of 2  267        499         exact
-tree_crc          a16_l4_c4    2 of 2  506        714         exact
+tree_quad         a16_l4_c4    2 of 2  282        523         exact
+tree_quad         a16_l8_c4    2 of 2  281        667         exact
+tree_crc          a16_l4_c2    2 of 2  270        490         exact
+tree_crc          a16_l4_c4    2 of 2  514        707         exact
 tree_crc_slot     a16_l4_c2    1 of 1  7,830      2,497       exact
 tree_crc_slot     a16_l4_c4    1 of 1  8,358      2,566       exact
 tree_cut_gram     a16_l4_c4    2 of 2  280        1,174       exact, cut slot
@@ -845,16 +846,20 @@ tree_drop_data    a16_l4_c4    2 of 2  849        583         exact, 96 STALE
 tree_dl           a64_l16_c2   1 of 1  185        839         every DL beat
 tree_dl           a128_l16_c1  1 of 1  88         741         every DL beat
 tree_dl           a16_l4_c4    1 of 1  280        583         every DL beat
-tree_quad_full    a64_l16_c4   1 of 1  304        958         every output
+tree_quad_full    a64_l16_c4   1 of 1  306        965         every output
 ================  ===========  ======  =========  ==========  =================
 
-The rows of tree_quad, tree_crc, tree_crc_slot, tree_cut_gram,
-tree_stale_epoch and tree_quad_full were measured after children's Gram
+The rows of tree_pair (a16_l4_c2), tree_quad, tree_crc and tree_quad_full
+were measured with 50-cycle hops, timed exactly, tree_quad_full on this
+release's RTL and the others on the RTL of 9a9350f, before its gram change,
+or in its CI run (tree_pair a16_l4_c2, tree_quad a16_l8_c4). The other rows
+were measured with 49-cycle hops. The rows of tree_crc_slot, tree_cut_gram
+and tree_stale_epoch were measured after children's Gram
 frames were streamed through the merge (architecture document, section 4.5),
 which brought the worst weight-ready time of tree_quad from 583 to 553
 cycles. The other rows are from the RTL before that change. In
 tree_drop_data every run counted the 96 stale partials in counter 7. The
-worst tree_crc run (a16_l4_c4, seed 2) had 77 CRC errors and 16 replays. In
+worst tree_crc run (a16_l4_c4, seed 2) had 77 CRC errors and 17 replays. In
 tree_cut_gram a cut of 300 cycles is replayed after the 512-cycle replay
 timer, which makes those bundles late, and a cut of 6,000 cycles also raises
 BUNDLE_TO on every chip, because CFG_BTO runs out before the root's invalid
@@ -917,7 +922,11 @@ two cycles added to inv, the registered mac and wgen ports and the uplink
 hold, it passed again (400 s of CPU time for the run) with the same error,
 latency and stall figures and every bundle valid. The bundles were ready
 within 768, 866, 868 and 960 cycles (polled 808, 904, 908 and 998), and the
-output digest was 5fe14161f9dda48d.
+output digest was 5fe14161f9dda48d. With 50-cycle hops, on commit 03b7d5a,
+it passed with the same digest and every bundle valid, ready within 772,
+870, 872 and 965 cycles (polled 810, 909, 909 and 1,004), an RE latency of
+306 cycles and 1,054 s of CPU time on a loaded machine, which is why the
+accept runs have a limit of their own (``ACCEPT_TIMEOUT``).
 
 The deadline is decided on the exact figure, not by the bundle timeout.
 The interface datasheet (section 6.7) lets a bundle that becomes ready
@@ -1404,7 +1413,12 @@ CI. Each run prints its states and time.
 
 CI must finish ``.ci/run`` within 90 minutes on a machine of two cores
 (``taskset -c 0,1``, where ``nproc`` gives 2), and aims at half an hour on
-eight. On two cores the run takes about half the CPU time of ``make ci``,
+eight. This release misses the two-core limit: ``.ci/run`` of commit
+ab4fe0f had given 79 of its 168 results after 90 minutes under ``taskset -c
+0,1``, and on eight cores it took 38 min 47 s and 261 CPU minutes, of which
+the builds took 84 and the runs 169 (``dv/bin/ci_costs``), where the previous
+release took 120 CPU minutes in all. The figures below are those of earlier
+releases. On two cores the run takes about half the CPU time of ``make ci``,
 plus the tail of its longest job. A ``.ci/run`` of commit f915766 on a
 clean clone took 2,165 s and 282 CPU minutes (builds 116, runs 155) on an
 8-core machine of a slower host, which would need about 141 minutes on two

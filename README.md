@@ -102,18 +102,18 @@ CI runs `.ci/run`, which installs its Debian packages and runs `make ci`,
 which makes `lint`, `test`, `elab`, `mutants`, `coverage` and `formal-ci` in
 one make. The CI runs of the coverage builds (a16_l4_c1, a16_l4_c2 and
 a16_l8_c4) run once, on instrumented builds, for both test and coverage.
-A run of `.ci/run` on a clean clone of commit d57d73a (this release less
-commits to documents) with an empty HOME, on this 8-core machine with no
-other job, passed in 16 min 32 s and 120 CPU minutes (111 user and 8
-system). In it `make test` gave 117 passed and 0 failed, `make coverage`
-met every floor but the one listed cover point of wst (`c_ld_mismatch`,
-Known Issues), `make mutants` killed 28 of 30 (M11 and M28 waived), and
-lint, elab and formal-ci passed. Under `taskset -c 0,1` (two cores), with
-other jobs on the other six cores, `.ci/run` of commit d74bf7f took 59 min
-31 s and 119 CPU minutes, where the previous release (f915766) took 77 min
-2 s and 147 CPU minutes. d74bf7f differs from d57d73a in the reciprocal of
-inv's row fields and noise stage and in the listed cover point, which was
-the one check that failed in that run (verification document, section 7.4).
+A run of `.ci/run` on a clean clone of commit 03b7d5a (this release less
+commits to documents) with an empty HOME, on this 8-core machine while an
+accept run and other tests used some of its cores for the first 15 minutes,
+passed in 38 min 47 s and 261 CPU minutes (253 user and 8 system). In it
+`make test` gave 123 passed and 0 failed, `make coverage` met every floor
+with the one cover point of wst waived by name (`c_ld_mismatch`, Known
+Issues), `make mutants` killed 28 of 30 (M11 and M28 waived), and lint, elab
+and formal-ci passed. Under `taskset -c 0,1` (two cores), with an empty
+HOME and the other six cores nearly idle, `.ci/run` of commit ab4fe0f had
+given 79 of its 168 test, mutant and proof results after 90 minutes, all of
+them passing, so this release misses the two-core limit of 90 minutes
+(Known Issues). The previous release (d74bf7f) took 59 min 31 s there.
 
 ## Measured results
 
@@ -129,10 +129,10 @@ requirements.
 | one chip, input stall cycles at one RE every four cycles | 0 | 0 | `make accept` (uc1_full) |
 | output and SINR error from -6 to -42 dBFS, K = 1 and 16, up to 30 dB condition number, 12 PRBs a point | -52.5 dB, 0.034 dB | below -45 dB, 0.2 dB | `make test-accuracy` |
 | the same at 100 PRBs a point | -54.0 dB, 0.034 dB | below -45 dB, 0.2 dB | `make accept` (accuracy_full) |
-| two 16-antenna chips, weights ready and RE latency | 414 cycles (842 ns), 164 cycles (334 ns) | 2 us, 2.5 us | `make test-tree_pair` |
-| four 16-antenna chips in a tree of depth two, weights ready, RE latency | 516 cycles (1.05 us) timed exactly, 280 cycles (570 ns) | 2 us, 2.5 us | `make test-tree_quad` |
+| two 16-antenna chips with 50-cycle hops, weights ready timed exactly and RE latency | 365 cycles (743 ns), 165 cycles (336 ns) | 2 us, 2.5 us | `make test-tree_pair` |
+| four 16-antenna chips in a tree of depth two with 50-cycle hops, weights ready timed exactly, RE latency | 523 cycles (1.06 us) at 4 layers and 667 (1.36 us) at 8, 282 and 281 cycles (574 ns) | 2 us, 2.5 us | `make test-tree_quad` |
 | four 64-antenna chips over 273 PRBs, two slots at CFG_BTO 983, weights ready per chip timed at the store's valid write (root, middle, middle, deepest leaf), RE latency | 772, 870, 872 and 965 cycles (1.96 us on the deepest leaf) over all 272 bundles with 50-cycle hops, every bundle valid, 306 cycles (623 ns), all 72,072 outputs bit-exact | 2 us, 2.5 us | `make accept` (tree_quad_full, on 03b7d5a) |
-| four 16-antenna chips with bit errors on every tree line, worst weights ready and RE latency | 714 cycles (1.45 us), 506 cycles (1.03 us), outputs bit-exact | reported | `make test-tree_crc` |
+| four 16-antenna chips with bit errors on every tree line and 50-cycle hops, worst weights ready and RE latency | 707 cycles (1.44 us), 514 cycles (1.05 us), outputs bit-exact | reported | `make test-tree_crc` |
 | sweep of 16, 32 and 64 antennas a chip, 4, 8 and 16 layers, one, two and four chips, all 27 points | worst error -58.7 dB, SINR error 0.019 dB, weights 959 cycles timed exactly at a64_l16_c4 with 50-cycle hops (other points by a poll with 49-cycle hops, up to 894), latency 64 cycles on one chip, 185 on two and 306 on four | below -45 dB, 0.2 dB, 2 us, 1.5 and 2.5 us | `make test-sweep`, `make accept` (tree_sweep) |
 | 136 one-PRB bundles at the reset value of CFG_BTO (32,768 cycles), last bundle ready | 5,575 cycles on a 64-antenna chip, 9,238 on a 128-antenna chip, 5,719 on two 64-antenna chips, every bundle valid and every RE exact | every bundle valid | `make accept` (bundles_1prb_full, on bdc4418 and on f75a86b) |
 | one-PRB bundles with a data symbol right after the pilot, at the largest PRB count of the rule of the interface datasheet (section 6.8) | 10 PRBs at CFG_BTO 983 on a 64-antenna chip (ready within 561 to 858 cycles), 97 PRBs at CFG_BTO 16,384 on a 128-antenna chip (758 to 6,738 cycles), every bundle valid and every RE exact | every bundle valid inside the rule | `make test-bundles_1prb_inside` |
