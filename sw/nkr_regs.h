@@ -202,6 +202,9 @@
 /* --------------------------------------------------------------------------
  * Reset values of the configuration sets
  * -------------------------------------------------------------------------- */
+/* NKR_RST_LAYERS and NKR_RST_PRB_COUNT are the values of the default build
+ * (64 antennas, 16 layers, 273 PRBs). A build resets K to its layer count and
+ * the PRB count to its PRB count, both read from BUILD. */
 #define NKR_RST_LAYERS             16u
 #define NKR_RST_PRB_FIRST          0u
 #define NKR_RST_PRB_COUNT          273u
